@@ -1,0 +1,173 @@
+// Shares one AXI4 memory port between the build and the probe engine of a channel.
+module avh_port_mux
+  import avh_pkg::*;
+#(
+    parameter type axi_req_t = avh_axi_req_t,
+    parameter type axi_rsp_t = avh_axi_rsp_t
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  avh_phase_e phase,
+    input  axi_req_t   build_req,
+    output axi_rsp_t   build_rsp,
+    input  axi_req_t   probe_req,
+    output axi_rsp_t   probe_rsp,
+    output axi_req_t   port_req,
+    input  axi_rsp_t   port_rsp,
+    output logic       quiet
+);
+
+  localparam int unsigned OutstandingW = unsigned'($clog2(MaxEntries + 1));
+  localparam logic [OutstandingW-1:0] MaxOutstanding = OutstandingW'(MaxEntries);
+
+  typedef enum logic {
+    OwnerBuild = 1'b0,
+    OwnerProbe = 1'b1
+  } owner_e;
+
+  owner_e                    owner_q;
+  owner_e                    owner_target;
+  logic                      owner_switch;
+
+  logic   [OutstandingW-1:0] reads_q;  // AR taken, last R beat not yet taken
+  logic   [OutstandingW-1:0] writes_q;  // AW taken, B not yet taken
+  logic   [OutstandingW-1:0] write_data_q;  // last W beat taken, B not yet taken
+  logic                      write_burst_q;  // W burst started, last beat not yet taken
+
+  logic                      build_valid;
+  logic                      probe_valid;
+  logic                      port_valid;
+  logic                      port_busy;
+
+  logic                      ar_take;
+  logic                      aw_take;
+  logic                      w_take;
+  logic                      w_last_take;
+  logic                      r_last_take;
+  logic                      b_take;
+
+  // OWNER SELECT
+  assign port_req = (owner_q == OwnerProbe) ? probe_req : build_req;
+
+  always_comb begin
+    build_rsp = port_rsp;
+    probe_rsp = port_rsp;
+    if (owner_q != OwnerBuild) begin
+      build_rsp.aw_ready = 1'b0;
+      build_rsp.w_ready  = 1'b0;
+      build_rsp.b_valid  = 1'b0;
+      build_rsp.ar_ready = 1'b0;
+      build_rsp.r_valid  = 1'b0;
+    end
+    if (owner_q != OwnerProbe) begin
+      probe_rsp.aw_ready = 1'b0;
+      probe_rsp.w_ready  = 1'b0;
+      probe_rsp.b_valid  = 1'b0;
+      probe_rsp.ar_ready = 1'b0;
+      probe_rsp.r_valid  = 1'b0;
+    end
+  end
+
+  // OUTSTANDING TRANSACTIONS
+  assign ar_take = port_req.ar_valid && port_rsp.ar_ready;
+  assign aw_take = port_req.aw_valid && port_rsp.aw_ready;
+  assign w_take = port_req.w_valid && port_rsp.w_ready;
+  assign w_last_take = w_take && port_req.w.last;
+  assign r_last_take = port_rsp.r_valid && port_req.r_ready && port_rsp.r.last;
+  assign b_take = port_rsp.b_valid && port_req.b_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q       <= '0;
+      writes_q      <= '0;
+      write_data_q  <= '0;
+      write_burst_q <= 1'b0;
+    end else begin
+      reads_q <= reads_q + OutstandingW'(ar_take) - OutstandingW'(r_last_take);
+      writes_q <= writes_q + OutstandingW'(aw_take) - OutstandingW'(b_take);
+      write_data_q <= write_data_q + OutstandingW'(w_last_take) - OutstandingW'(b_take);
+      if (w_take) begin
+        write_burst_q <= !port_req.w.last;
+      end
+    end
+  end
+
+  // QUIET AND OWNER CHANGE
+  // A transaction counts from its first VALID, so a raised VALID keeps the port busy.
+  assign build_valid = build_req.ar_valid || build_req.aw_valid || build_req.w_valid;
+  assign probe_valid = probe_req.ar_valid || probe_req.aw_valid || probe_req.w_valid;
+  assign port_valid = port_req.ar_valid || port_req.aw_valid || port_req.w_valid;
+  assign port_busy = port_valid || (reads_q != '0) || (writes_q != '0) ||
+      (write_data_q != '0) || write_burst_q;
+  assign quiet = !build_valid && !probe_valid && !port_busy;
+
+  assign owner_target = (phase == PhaseProbe) ? OwnerProbe : OwnerBuild;
+
+  // The incoming engine may already present VALID: it reaches the port only after the switch.
+  assign owner_switch = (phase != PhaseNone) && (owner_target != owner_q) && !port_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q <= OwnerBuild;
+    end else if (owner_switch) begin
+      owner_q <= owner_target;
+    end
+  end
+
+  // ASSERTIONS
+  // Assertions sample rst_n in disable iff, which is not a synchronous flop use
+  /* verilator lint_off SYNCASYNCNET */
+  a_ar_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_req.ar_valid |-> ((owner_q == OwnerProbe) ? probe_req.ar_valid : build_req.ar_valid));
+  a_aw_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_req.aw_valid |-> ((owner_q == OwnerProbe) ? probe_req.aw_valid : build_req.aw_valid));
+  a_w_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_req.w_valid |-> ((owner_q == OwnerProbe) ? probe_req.w_valid : build_req.w_valid));
+  a_build_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (owner_q != OwnerBuild) |-> !build_rsp.ar_ready && !build_rsp.aw_ready &&
+      !build_rsp.w_ready && !build_rsp.r_valid && !build_rsp.b_valid);
+  a_probe_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (owner_q != OwnerProbe) |-> !probe_rsp.ar_ready && !probe_rsp.aw_ready &&
+      !probe_rsp.w_ready && !probe_rsp.r_valid && !probe_rsp.b_valid);
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_req.ar_valid && !port_rsp.ar_ready |=> port_req.ar_valid && $stable(
+      port_req.ar
+  ));
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_req.aw_valid && !port_rsp.aw_ready |=> port_req.aw_valid && $stable(
+      port_req.aw
+  ));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_req.w_valid && !port_rsp.w_ready |=> port_req.w_valid && $stable(
+      port_req.w
+  ));
+
+  a_owner_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !owner_switch |=> $stable(owner_q));
+  a_switch_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_switch |-> !port_busy);
+
+  a_reads_max :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_q <= MaxOutstanding);
+  a_writes_max :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_q <= MaxOutstanding);
+  a_write_data_max :
+  assert property (@(posedge clk) disable iff (!rst_n) write_data_q <= MaxOutstanding);
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_rsp.r_valid && port_req.r_ready |-> reads_q != '0);
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_take |-> (writes_q != '0) && (write_data_q != '0));
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
