@@ -1,0 +1,63 @@
+# TOOL COMMANDS
+# The only place that names the synthesis, layout, simulation and
+# equivalence tools. File lists hold one path per word, relative to the
+# folder of the list.
+
+TOOLS_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+POPPY ?= poppy
+EQCHECK ?= eqcheck
+PYTHON ?= python3
+
+# SIMULATION
+# $(call SIM_RUN,FILELIST,TOP,SEED,LOG,DEFINES,PLUSARGS,RANDOM_INIT_MODULE)
+# Compiles and runs one test. It passes only with exit status 0 and a line
+# starting with PASS in the log. With RANDOM_INIT_MODULE set, every register of
+# that module starts from values drawn from SEED.
+SIM_RUN = $(POPPY) sim -F $(1) --top $(2) --seed $(3) \
+  $(addprefix -D,$(5)) $(addprefix +,$(6)) \
+  $(if $(strip $(7)),--two-state=random:$(3) --two-state-module $(strip $(7))) \
+  >$(4) 2>&1; status=$$?; cat $(4); \
+  test $$status -eq 0 && grep -q '^PASS ' $(4)
+
+# The same run as a template for the regression script, which fills in the
+# fields in braces and checks the PASS line itself.
+SIM_TEMPLATE = $(POPPY) sim -F {flist} --top {top} --seed {seed} {defines} {args} {extra}
+
+# $(call SIM_RANDOM_INIT,MODULE,SEED): options that start every register of
+# MODULE from values drawn from SEED, for {extra} of the template.
+SIM_RANDOM_INIT = --two-state=random:$(2) --two-state-module $(1)
+
+# ELABORATION CHECK
+# $(call ELAB_CHECK,FILELIST,TOP,OPTIONS)
+# Fails on latches, combinational loops, undriven and multiply driven nets.
+# The models in ELAB_MACRO_MODELS are read as given, and the modules in
+# ELAB_MACROS stay black boxes. Without arguments it checks $(RTL_F) with the
+# top in the shell variable top.
+ELAB_CHECK = $(GATESYN) lint --top $(if $(2),$(2),$$top) --rules chip --no-latches \
+  $(addprefix --ours ,$(ELAB_MACRO_MODELS)) $(addprefix --blackbox ,$(ELAB_MACROS)) \
+  $(3) -F $(if $(1),$(1),$(RTL_F))
+
+# SYNTHESIS
+# $(call SYNTH,TOP,FILELIST,SDC,OUTDIR)
+# Needs SYNTH_LIBS (standard cells first, macros last), SYNTH_DONT_USE and
+# SYNTH_RESET. Writes OUTDIR/netlist.v, the reports and OUTDIR/synth.log.
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH = mkdir -p $(4) && \
+  $(GATESYN) $(TOOLS_HOME)/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) \
+  $(SYNTH_RESET) '$(SYNTH_DONT_USE)' $(SYNTH_LIBS) >$(4)/synth.log 2>&1 \
+  || { tail -n 30 $(4)/synth.log; exit 1; }
+
+# $(call SYNTH_REPORT,OUTDIR,PATHS)
+# Cells, flops, macros by name (SYNTH_MACRO_PATTERN, a regular expression),
+# slack and the worst endpoints. Fails on a missing report or an SDC line that
+# the synthesis did not apply.
+SYNTH_REPORT = $(PYTHON) $(TOOLS_HOME)/synth_report.py $(1) '$(SYNTH_MACRO_PATTERN)' $(2)
+
+# EQUIVALENCE
+# $(call EQUIV,TOP,FILELIST,OUTDIR) proves OUTDIR/netlist.v of SYNTH against
+# the RTL. Exit 0 only for a proof; no answer (2) fails too.
+EQUIV = EQUIV_JOB_EXTRA='$(EQUIV_JOB_EXTRA)' \
+  bash $(TOOLS_HOME)/equiv.sh $(1) $(2) $(3) $(SYNTH_LIBS)
