@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# Usage: run.sh MUTANT_ID OUTDIR --build 'COMMAND' -- TEST COMMAND..
+# Applies one mutant of mutants.tsv to a copy of the repository in
+# OUTDIR/MUTANT_ID, builds it and runs the test there. A test that fails kills
+# the mutant. A build error or a wall-clock time-out (MUTANT_TIMEOUT seconds)
+# is no kill.
+set -euo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+table=${MUTANT_TABLE:-$here/mutants.tsv}
+id=$1
+out=$2
+shift 2
+if [ "${1:-}" != --build ] || [ "${3:-}" != -- ] || [ $# -lt 4 ]; then
+  echo "usage: run.sh ID OUTDIR --build CMD -- TEST.."
+  exit 2
+fi
+build=$2
+shift 3
+
+row=$(awk -F '\t' -v id="$id" '$1 == id' "$table")
+[ -n "$row" ] || { echo "no mutant $id in $table"; exit 2; }
+IFS=$'\t' read -r _ file line _ _ _ old new _ <<<"$row"
+
+copy=$out/$id
+rm -rf "$copy"
+mkdir -p "$copy"
+tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+# MUTATE
+python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+text = lines[number - 1]
+if text.strip() != old:
+    sys.exit(f"{path}:{number} no longer reads: {old}")
+lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
+open(path, "w").write("\n".join(lines))
+PY
+
+cd "$copy"
+if ! bash -c "$build" >build.log 2>&1; then
+  echo "$id build-error"
+  exit 0
+fi
+status=0
+timeout "${MUTANT_TIMEOUT:-900}" "$@" >test.log 2>&1 || status=$?
+case $status in
+  0) echo "$id survived" ;;
+  124) echo "$id timeout" ;;
+  *) echo "$id killed" ;;
+esac

@@ -1,0 +1,39 @@
+# SYNTHESIS
+# ASAP7 at the slow corner (SS, RVT) with the RAM macros of the platform.
+
+SYN_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+BUILD ?= build
+SYN_OUT ?= $(BUILD)/syn/$(SYN_TOP)
+SYN_TOP ?= avh_hash_join
+SYN_FILELIST ?= rtl/avh.f
+SYN_SDC ?= $(SYN_HOME)/avh.sdc
+SYN_PATHS ?= 10
+
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_CELL_LIBS := \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+ASAP7_MACROS := fakeram7_64x256 fakeregfile_128x64 fakeram_256x64
+
+# Standard cells come first because the first library sets the time unit.
+SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(ASAP7_CELL_LIBS) $(addsuffix .lib,$(ASAP7_MACROS)))
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_RESET = rst_n
+SYNTH_MACRO_PATTERN = ^($(subst $() ,|,$(strip $(ASAP7_MACROS))))$$
+
+# The elaboration check reads the simulation models of the macros as black boxes.
+ELAB_MACROS = $(ASAP7_MACROS)
+ELAB_MACRO_MODELS = $(addprefix rtl/macros/,$(addsuffix .sv,$(ASAP7_MACROS)))
+
+.PHONY: synth synth-equiv
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@for lib in $(SYNTH_LIBS); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
+	$(call SYNTH,$(SYN_TOP),$(SYN_FILELIST),$(SYN_SDC),$(SYN_OUT))
+	$(call SYNTH_REPORT,$(SYN_OUT),$(SYN_PATHS))
+
+synth-equiv: synth
+	$(call EQUIV,$(SYN_TOP),$(SYN_FILELIST),$(SYN_OUT))
