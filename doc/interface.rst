@@ -42,8 +42,8 @@ ship.
      - 16
      - entries of each channel's input queue
    * - ``result_depth``
-     - 32
-     - 32
+     - 30
+     - 30
      - entries of each channel's result queue
    * - ``bloom``
      - 1
@@ -139,7 +139,7 @@ on.
 
 ``tlast`` closes a batch. A beat with no tuple present and ``tlast`` set
 closes a batch too (possibly an empty one). A beat with no tuple present and
-``tlast`` clear is accepted and has no effect.
+``tlast`` clear is accepted and has no effect. It opens no batch.
 
 Within one channel, tuples are processed in input order (beat order, then lane
 order). Nothing else about order is guaranteed.
@@ -313,6 +313,28 @@ Let ``m(p)`` be the number of build tuples with the key of probe tuple ``p``.
      - none
 
 Semi and anti are decided only after the whole chain has been read.
+
+Probe predicate
+~~~~~~~~~~~~~~~
+
+In builds with the predicate, and in the probe phase with
+``JOB.predicate_en`` set, a probe tuple is kept when
+``PRED_LO <= payload[31:0] <= PRED_HI``, compared unsigned with both bounds
+inclusive. ``PRED_LO > PRED_HI`` rejects every tuple. A rejected tuple is
+counted in ``FILTERED`` and is not part of the probe relation: it gives no
+record in any join type and is not in ``probe_count`` or ``PROBES``. The
+predicate does not act in the build phase.
+
+Bloom prefilter
+~~~~~~~~~~~~~~~
+
+In builds with the Bloom filter and with ``JOB.bloom_en`` set, every build
+tuple sets three bits of a 1 Mibit filter (the hash bits above) and every
+probe tuple tests them. A probe whose bits are not all set is marked absent.
+An absent probe has ``m(p) = 0`` without a bucket read: it is counted in
+``probe_count``, ``PROBES`` and ``BLOOM_ABSENT``, and in an anti join it
+gives its record. The filter has no false negatives, so results are the same
+as without it.
 
 Result stream
 -------------
@@ -518,7 +540,7 @@ state. A write in any other state is ignored and refused (``CONFIG_ERR`` 6).
 The descriptor is read at every start and during the whole job.
 
 .. list-table:: Job counters (48 bits, cleared by ``start_build`` and
-   ``start_probe``)
+   ``start_probe``, counting on through the ``probe`` command)
    :header-rows: 1
 
    * - i
@@ -632,7 +654,9 @@ Job states and commands
      - stopped
      - idle
 
-A command written in a state where it is not valid is refused
+A command takes effect before its write response is sent, so a ``STATUS``
+read issued after the response sees the new state or a later one. A command
+written in a state where it is not valid is refused
 (``CONFIG_ERR`` 5). When several command bits are set in one write, only the
 lowest-numbered valid one is taken, except that ``abort`` wins over all.
 
@@ -725,9 +749,11 @@ In the stopped state the input is accepted and discarded, so that beats of the
 stopped job cannot enter the next one. Software writes ``resume`` once its
 source is quiet, and the state becomes idle.
 
-After a stop, the result stream carries one abort marker (an end marker with
-flag bit 0 set, ``sequence`` the next batch number and zero counts) behind any
-beat that was presented and ahead of any output of a later job.
+After a stop, the result stream carries one abort marker behind any beat that
+was presented and ahead of any output of a later job. It is an end marker with
+flag bit 0 set, zero counts, the phase and join type of the stopped job, and
+the ``sequence`` of the first end marker of that phase not yet presented.
+It closes no batch.
 
 After an abort or an exhausted overflow region, every bucket in memory holds
 exactly the tuples its count says, and ``INSERTED`` equals the number of tuples
@@ -738,7 +764,7 @@ Memory ports
 ------------
 
 Every transaction is one bucket: INCR, 32-byte beats (``size`` 5),
-``len`` 1, 64-byte aligned. ``cache`` is 0, ``prot`` is 0 and ``lock`` is
+``len`` 1, 64-byte aligned, with ``WSTRB`` all set on writes. ``cache`` is 0, ``prot`` is 0 and ``lock`` is
 not used. Each port has at most 64 reads and 64 writes outstanding, and the
 ID of a transaction is the number of the engine entry that issued it. Write
 data follows address order and may be presented before ``AWREADY``. Responses
@@ -758,6 +784,7 @@ Reset
 
 ``rst_n`` clears all control state. Memory contents are not touched. While
 ``rst_n`` is low, and until its release has passed the internal synchronizer,
-no port accepts a transfer and no ``VALID`` is driven. ``s_axil`` takes a
-transfer in the first cycle after that. RAM contents inside the block are not
+no port accepts a transfer and no ``VALID`` is driven. The synchronizer has
+two stages, and ``s_axil`` takes a transfer at the latest in the third cycle
+after ``rst_n`` rises. RAM contents inside the block are not
 reset and are never read before being written.

@@ -12,12 +12,14 @@ package avh_pkg;
     bit          predicate;
   } avh_cfg_t;
 
+  // A result queue of 30 entries stays under the 4,096-bit limit for flop
+  // arrays, so it needs no macro.
   localparam avh_cfg_t AvhCfgDefault = '{
     channels: 16,
     entries: 64,
     slots: 128,
     router_depth: 16,
-    result_depth: 32,
+    result_depth: 30,
     bloom: 1'b0,  // Bloom unit not built yet, see the known issues
     predicate: 1'b0
   };
@@ -27,7 +29,7 @@ package avh_pkg;
     entries: 64,
     slots: 128,
     router_depth: 16,
-    result_depth: 32,
+    result_depth: 30,
     bloom: 1'b0,
     predicate: 1'b0
   };
@@ -296,7 +298,7 @@ package avh_pkg;
     logic [EventW-1:0] dropped;
     logic [EventW-1:0] uncertain;
     logic [EventW-1:0] probes;
-    logic [EventW-1:0] matches;
+    logic [EventW-1:0] key_matches;
     logic [EventW-1:0] bucket_reads;
     logic [EventW-1:0] chain_hops;
     logic [EventW-1:0] bloom_absent;
