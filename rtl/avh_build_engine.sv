@@ -1,0 +1,617 @@
+// Build engine of one channel: merges inserts per bucket and writes the hash table.
+module avh_build_engine
+  import avh_pkg::*;
+#(
+    parameter avh_cfg_t Cfg = AvhCfgDefault,
+    parameter type axi_req_t = avh_axi_req_t,
+    parameter type axi_rsp_t = avh_axi_rsp_t
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         active,
+    input  logic                         phase_start,
+    input  logic                         stop,
+    input  logic          [  EpochW-1:0] epoch,
+    input  avh_chan_cfg_t                chan_cfg,
+    input  logic                         in_valid,
+    input  avh_entry_t                   in_entry,
+    output logic                         in_ready,
+    output axi_req_t                     axi_req,
+    input  axi_rsp_t                     axi_rsp,
+    output avh_bram_req_t                bram_req   [BucketBeats],
+    input  logic          [AxiDataW-1:0] bram_rdata [BucketBeats],
+    output logic                         res_valid,
+    output avh_result_t                  res_data,
+    input  logic                         res_ready,
+    output logic                         idle,
+    output logic          [AxiAddrW-1:0] bump,
+    output avh_events_t                  events,
+    output avh_err_t                     err
+);
+
+  localparam int unsigned Entries = Cfg.entries;
+  localparam int unsigned EntW = $clog2(Entries);
+  localparam int unsigned UsedW = $clog2(Cfg.slots + 1);
+  localparam int unsigned ArDepth = 4;
+
+  typedef struct packed {
+    logic [EntW-1:0]     id;
+    logic [AxiAddrW-1:0] addr;
+  } ar_entry_t;
+
+  function automatic logic [Entries-1:0] lowest(input logic [Entries-1:0] bits);
+    logic seen;
+    seen = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      lowest[e] = bits[e] && !seen;
+      seen |= bits[e];
+    end
+  endfunction
+
+  function automatic logic [EntW-1:0] encode(input logic [Entries-1:0] onehot);
+    encode = '0;
+    for (int e = 0; e < Entries; e++) begin
+      encode |= onehot[e] ? EntW'(e) : '0;
+    end
+  endfunction
+
+  // ENTRY TABLE STATE
+  logic [Entries-1:0] ent_valid_q;
+  logic [Entries-1:0] ent_sent_q;  // read presented on AR
+  logic [Entries-1:0] ent_done_q;  // read complete or cancelled
+  logic [Entries-1:0] ent_poison_q;  // read failed or cancelled: never applied
+  logic [Entries-1:0] ent_beat_q;  // next read beat is beat 1
+  logic [Entries-1:0] ent_rerr_q;  // an earlier beat of the read failed
+  logic [Entries-1:0] ent_free;
+
+  logic [IndexW-1:0] ent_index_q[Entries];  // bucket index
+
+  // Submodule signals
+  logic slot_avail;
+  logic [Entries-1:0] pend_nonempty;
+  logic [UsedW-1:0] pend_used;
+  logic [TupleW-1:0] pop_tuple;
+  logic [TagW-1:0] pop_tag;
+  logic apply_busy;
+  logic [EntW-1:0] apply_entry;
+  logic apply_pop;
+  logic ram_load;
+  logic ram_store;
+  logic [BucketW-1:0] ram_wdata;
+  logic [BucketW-1:0] ram_rdata;
+  logic wr_push;
+  logic [AxiAddrW-1:0] wr_addr;
+  logic [BucketW-1:0] wr_data;
+  logic wr_ready;
+  logic [Entries-1:0] wr_busy;
+  logic wr_empty;
+  logic wr_err_valid;
+  avh_err_e wr_err_code;
+  logic [AxiAddrW-1:0] wr_err_addr;
+  logic apply_inserted;
+  logic apply_dropped;
+  logic apply_overflow;
+  logic apply_finish;
+  logic [TagW-1:0] apply_finish_tag;
+  logic batch_owed;
+
+  // COMPARE STAGE
+  logic cmp_valid_q;
+  avh_entry_t cmp_entry_q;
+  logic [Entries-1:0] cmp_hit;
+  logic [AxiAddrW-1:0] cmp_addr;
+  logic cmp_advance;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_compare
+    assign cmp_hit[e] = ent_valid_q[e] && !cmp_entry_q.token &&
+        (ent_index_q[e] == cmp_entry_q.index);
+  end
+
+  assign cmp_addr = chan_cfg.table_base + (AxiAddrW'(cmp_entry_q.index) << BucketAddrLsb);
+
+  // ACT STAGE
+  logic                      act_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the Bloom absent flag has no use in the build
+  avh_entry_t                act_entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [ Entries-1:0] act_hit_q;
+  logic       [AxiAddrW-1:0] act_addr_q;
+  logic                      act_miss;
+  logic                      act_go;
+  logic                      act_append;
+  logic                      act_alloc;
+  logic       [ Entries-1:0] alloc_sel;
+  logic                      alloc_avail;
+  logic       [ Entries-1:0] append_sel;
+  logic                      bypass;
+  logic                      ar_in_ready;
+  logic                      alive_q;  // out of reset: no input is taken before
+
+  assign alloc_sel = lowest(~ent_valid_q);
+  assign alloc_avail = !(&ent_valid_q);
+  assign act_miss = (act_hit_q == '0);
+
+  // Under stop every entry is taken and dropped
+  assign act_go = act_valid_q && (stop || act_entry_q.token ||
+      (slot_avail && (!act_miss || (alloc_avail && ar_in_ready))));
+  assign act_append = act_go && !stop && !act_entry_q.token;
+  assign act_alloc = act_append && act_miss;
+  assign append_sel = act_miss ? alloc_sel : act_hit_q;
+
+  // A tuple right behind an allocation to its bucket joins the new entry
+  assign bypass = act_alloc && (cmp_entry_q.index == act_entry_q.index);
+
+  assign cmp_advance = cmp_valid_q && (!act_valid_q || act_go);
+  assign in_ready = active && alive_q && (!cmp_valid_q || !act_valid_q || act_go);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q     <= 1'b0;
+      cmp_valid_q <= 1'b0;
+      act_valid_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+      if (in_valid && in_ready) begin
+        cmp_valid_q <= 1'b1;
+      end else if (cmp_advance) begin
+        cmp_valid_q <= 1'b0;
+      end
+      if (cmp_advance) begin
+        act_valid_q <= 1'b1;
+      end else if (act_go) begin
+        act_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      cmp_entry_q <= in_entry;
+    end
+    if (cmp_advance) begin
+      act_entry_q <= cmp_entry_q;
+      act_hit_q   <= cmp_hit | (bypass ? alloc_sel : '0);
+      act_addr_q  <= cmp_addr;
+    end
+  end
+
+  // READ ADDRESS
+  logic        arq_valid;
+  ar_entry_t   arq_in;
+  ar_entry_t   arq_head;
+  logic        ar_load;
+  logic        ar_valid_q;
+  avh_axi_ax_t ar_q;
+  logic        ar_fire;
+
+  assign arq_in.id   = encode(alloc_sel);
+  assign arq_in.addr = act_addr_q;
+
+  // Reads not yet presented are dropped at a stop
+  avh_fifo #(
+      .T    (ar_entry_t),
+      .Depth(ArDepth)
+  ) u_ar_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (stop),
+      .in_valid (act_alloc),
+      .in_data  (arq_in),
+      .in_ready (ar_in_ready),
+      .out_valid(arq_valid),
+      .out_data (arq_head),
+      .out_ready(ar_load),
+      /* verilator lint_off PINCONNECTEMPTY */  // queue fill is not needed
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign ar_fire = ar_valid_q && axi_rsp.ar_ready;
+  assign ar_load = arq_valid && !stop && (!ar_valid_q || axi_rsp.ar_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+      ar_q       <= '0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+      ar_q.id    <= AxiIdW'(arq_head.id);
+      ar_q.addr  <= arq_head.addr;
+      ar_q.len   <= 8'(BucketBeats - 1);
+      ar_q.size  <= AxiSize32;
+      ar_q.burst <= AxiBurstIncr;
+      ar_q.cache <= '0;
+      ar_q.prot  <= '0;
+    end else if (ar_fire) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  // READ DATA
+  logic                       r_ready;
+  logic                       r_fire;
+  logic            [EntW-1:0] r_entry;
+  logic                       r_beat;
+  logic                       r_error;
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved header bits are rewritten as zero
+  avh_bucket_hdr_t            r_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  avh_bucket_hdr_t            r_hdr_clean;
+
+  // The apply unit owns both RAM halves when it loads or stores
+  assign r_ready = !(ram_load || ram_store);
+  assign r_fire  = axi_rsp.r_valid && r_ready;
+  assign r_entry = axi_rsp.r.id[EntW-1:0];
+  assign r_beat  = ent_beat_q[r_entry];
+  assign r_error = axi_rsp.r.resp[1];
+
+  // A header of another epoch reads as an empty bucket
+  assign r_hdr   = axi_rsp.r.data[0+:$bits(avh_bucket_hdr_t)];
+
+  always_comb begin
+    r_hdr_clean       = '0;
+    r_hdr_clean.epoch = epoch;
+    if (r_hdr.epoch == epoch) begin
+      r_hdr_clean.count      = r_hdr.count;
+      r_hdr_clean.next_valid = r_hdr.next_valid;
+      r_hdr_clean.next       = r_hdr.next;
+    end
+  end
+
+  // BUCKET RAM
+  always_comb begin
+    for (int h = 0; h < BucketBeats; h++) begin
+      bram_req[h].en   = ram_load || ram_store || (r_fire && (32'(r_beat) == h));
+      bram_req[h].we   = !ram_load;
+      bram_req[h].addr = (ram_load || ram_store) ? EntryW'(apply_entry) : EntryW'(r_entry);
+      if (ram_store) begin
+        bram_req[h].wdata = ram_wdata[h*AxiDataW+:AxiDataW];
+      end else if (h == 0) begin
+        bram_req[h].wdata = {axi_rsp.r.data[AxiDataW-1:$bits(avh_bucket_hdr_t)], r_hdr_clean};
+      end else begin
+        bram_req[h].wdata = axi_rsp.r.data;
+      end
+      ram_rdata[h*AxiDataW+:AxiDataW] = bram_rdata[h];
+    end
+  end
+
+  // ENTRY TABLE
+  logic [Entries-1:0] cmp_block;
+  logic [Entries-1:0] applying;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry
+    assign applying[e] = apply_busy && (apply_entry == EntW'(e));
+    assign cmp_block[e] = (cmp_valid_q && cmp_hit[e]) || (act_valid_q && act_hit_q[e]);
+
+    // Freed only when nothing refers to it and every write has its B response
+    assign ent_free[e]  = ent_valid_q[e] && ent_done_q[e] && !pend_nonempty[e] &&
+        !applying[e] && !wr_busy[e] && !cmp_block[e];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ent_valid_q[e]  <= 1'b0;
+        ent_index_q[e]  <= '0;
+        ent_sent_q[e]   <= 1'b0;
+        ent_done_q[e]   <= 1'b0;
+        ent_poison_q[e] <= 1'b0;
+        ent_beat_q[e]   <= 1'b0;
+        ent_rerr_q[e]   <= 1'b0;
+      end else if (act_alloc && alloc_sel[e]) begin
+        ent_valid_q[e]  <= 1'b1;
+        ent_index_q[e]  <= act_entry_q.index;
+        ent_sent_q[e]   <= 1'b0;
+        ent_done_q[e]   <= 1'b0;
+        ent_poison_q[e] <= 1'b0;
+        ent_beat_q[e]   <= 1'b0;
+        ent_rerr_q[e]   <= 1'b0;
+      end else begin
+        if (ent_free[e]) begin
+          ent_valid_q[e] <= 1'b0;
+        end
+        if (ar_load && (arq_head.id == EntW'(e))) begin
+          ent_sent_q[e] <= 1'b1;
+        end
+        if (r_fire && (r_entry == EntW'(e))) begin
+          ent_beat_q[e] <= !ent_beat_q[e];
+          if (ent_beat_q[e]) begin
+            ent_done_q[e]   <= 1'b1;
+            ent_poison_q[e] <= ent_rerr_q[e] || r_error;
+            ent_rerr_q[e]   <= 1'b0;
+          end else begin
+            ent_rerr_q[e] <= r_error;
+          end
+        end
+        if (stop && ent_valid_q[e] && !ent_sent_q[e] && !ent_done_q[e]) begin
+          ent_done_q[e]   <= 1'b1;
+          ent_poison_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // PENDING INSERTS
+  avh_build_pending #(
+      .Cfg(Cfg)
+  ) u_pending (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (stop),
+      .append      (act_append),
+      .append_sel  (append_sel),
+      .append_tuple({act_entry_q.payload, act_entry_q.key}),
+      .append_tag  (act_entry_q.tag),
+      .slot_avail  (slot_avail),
+      .pop         (apply_pop),
+      .pop_entry   (apply_entry),
+      .pop_tuple   (pop_tuple),
+      .pop_tag     (pop_tag),
+      .nonempty    (pend_nonempty),
+      .used        (pend_used)
+  );
+
+  // APPLY UNIT
+  logic [Entries-1:0] eligible;
+  logic [Entries-1:0] refill;
+  logic [ IndexW-1:0] apply_index;
+
+  assign eligible    = ent_valid_q & ent_done_q & pend_nonempty;
+  assign refill      = act_append ? append_sel : '0;
+  assign apply_index = ent_index_q[apply_entry];
+
+  avh_build_apply #(
+      .Cfg(Cfg)
+  ) u_apply (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stop       (stop),
+      .phase_start(phase_start),
+      .epoch      (epoch),
+      .chan_cfg   (chan_cfg),
+      .eligible   (eligible),
+      .poisoned   (ent_poison_q),
+      .nonempty   (pend_nonempty),
+      .refill     (refill),
+      .home_index (apply_index),
+      .busy       (apply_busy),
+      .entry      (apply_entry),
+      .pop        (apply_pop),
+      .pop_tuple  (pop_tuple),
+      .pop_tag    (pop_tag),
+      .ram_load   (ram_load),
+      .ram_store  (ram_store),
+      .ram_wdata  (ram_wdata),
+      .ram_rdata  (ram_rdata),
+      .wr_push    (wr_push),
+      .wr_addr    (wr_addr),
+      .wr_data    (wr_data),
+      .wr_ready   (wr_ready),
+      .inserted   (apply_inserted),
+      .dropped    (apply_dropped),
+      .overflow   (apply_overflow),
+      .finish     (apply_finish),
+      .finish_tag (apply_finish_tag),
+      .bump       (bump)
+  );
+
+  // WRITES
+  logic        aw_valid;
+  avh_axi_ax_t aw;
+  logic        w_valid;
+  avh_axi_w_t  w;
+  logic        b_ready;
+
+  avh_build_writes #(
+      .Cfg(Cfg)
+  ) u_writes (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (wr_push),
+      .push_id   (apply_entry),
+      .push_addr (wr_addr),
+      .push_data (wr_data),
+      .push_ready(wr_ready),
+      .aw_valid  (aw_valid),
+      .aw        (aw),
+      .aw_ready  (axi_rsp.aw_ready),
+      .w_valid   (w_valid),
+      .w         (w),
+      .w_ready   (axi_rsp.w_ready),
+      .b_valid   (axi_rsp.b_valid),
+      .b         (axi_rsp.b),
+      .b_ready   (b_ready),
+      .busy      (wr_busy),
+      .empty     (wr_empty),
+      .err_valid (wr_err_valid),
+      .err_code  (wr_err_code),
+      .err_addr  (wr_err_addr)
+  );
+
+  always_comb begin
+    axi_req          = '0;
+    axi_req.aw       = aw;
+    axi_req.aw_valid = aw_valid;
+    axi_req.w        = w;
+    axi_req.w_valid  = w_valid;
+    axi_req.b_ready  = b_ready;
+    axi_req.ar       = ar_q;
+    axi_req.ar_valid = ar_valid_q;
+    axi_req.r_ready  = r_ready;
+  end
+
+  // DONE TOKENS
+  avh_build_batch #(
+      .Cfg(Cfg)
+  ) u_batch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (phase_start || stop),
+      .take           (act_append),
+      .take_tag       (act_entry_q.tag),
+      .mark_end       (act_go && !stop && act_entry_q.batch_end),
+      .finish         (apply_finish),
+      .finish_tag     (apply_finish_tag),
+      .finish_inserted(apply_inserted),
+      .res_valid      (res_valid),
+      .res_data       (res_data),
+      .res_ready      (res_ready),
+      .owed           (batch_owed)
+  );
+
+  // ERRORS (captured, then one reported per cycle)
+  logic                  rd_err_q;
+  avh_err_e              rd_err_code_q;
+  logic     [IndexW-1:0] rd_err_index_q;
+  logic                  ovf_err_q;
+  logic     [       1:0] err_count;
+  avh_err_t              err_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_err_q       <= 1'b0;
+      rd_err_code_q  <= ErrNone;
+      rd_err_index_q <= '0;
+      ovf_err_q      <= 1'b0;
+    end else begin
+      // One report per read, at its first failing beat
+      rd_err_q  <= r_fire && r_error && !ent_rerr_q[r_entry];
+      ovf_err_q <= apply_overflow;
+      if (r_fire && r_error) begin
+        rd_err_code_q  <= (axi_rsp.r.resp == AxiRespDecErr) ? ErrReadDec : ErrReadSlv;
+        rd_err_index_q <= ent_index_q[r_entry];
+      end
+    end
+  end
+
+  assign err_count = 2'(rd_err_q) + 2'(wr_err_valid) + 2'(ovf_err_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q <= '0;
+    end else begin
+      err_q.valid <= (err_count != '0);
+      err_q.extra <= (err_count != '0) ? err_count - 2'd1 : '0;
+      if (rd_err_q) begin
+        err_q.code <= rd_err_code_q;
+        err_q.addr <= chan_cfg.table_base + (AxiAddrW'(rd_err_index_q) << BucketAddrLsb);
+      end else if (wr_err_valid) begin
+        err_q.code <= wr_err_code;
+        err_q.addr <= wr_err_addr;
+      end else if (ovf_err_q) begin
+        err_q.code <= ErrOverflow;
+        err_q.addr <= chan_cfg.ovf_limit;
+      end else begin
+        err_q.code <= ErrNone;
+        err_q.addr <= '0;
+      end
+    end
+  end
+
+  assign err = err_q;
+
+  // EVENTS
+  avh_events_t events_q;
+  logic [EventW-1:0] input_dropped;
+  logic [EventW-1:0] flushed;
+
+  assign input_dropped = EventW'(act_valid_q && stop && !act_entry_q.token);
+  assign flushed       = stop ? EventW'(pend_used) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_q <= '0;
+    end else begin
+      events_q              <= '0;
+      events_q.inserted     <= EventW'(apply_inserted);
+      events_q.dropped      <= input_dropped + flushed + EventW'(apply_dropped);
+      events_q.uncertain    <= EventW'(wr_err_valid);
+      events_q.bucket_reads <= EventW'(ar_fire);
+    end
+  end
+
+  assign events = events_q;
+
+  // IDLE
+  assign idle = (ent_valid_q == '0) && (pend_used == '0) && !apply_busy && !cmp_valid_q &&
+      !act_valid_q && !arq_valid && !ar_valid_q && wr_empty && !batch_owed && !rd_err_q &&
+      !ovf_err_q && !wr_err_valid && !err_q.valid && (events_q == '0);
+
+  // ASSERTIONS
+  // Assertions sample rst_n in disable iff, which is not a synchronous flop use
+  /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (Entries >= 4 && Entries <= MaxEntries && (1 << EntW) == Entries)
+    else $error("avh_build_engine: entries must be a power of two from 4 to %0d", MaxEntries);
+    assert (BucketBeats == 2)
+    else $error("avh_build_engine: a bucket must be two beats");
+  end
+
+  // No two valid entries hold one bucket
+  logic duplicate_index;
+
+  always_comb begin
+    duplicate_index = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      for (int j = i + 1; j < Entries; j++) begin
+        if (ent_valid_q[i] && ent_valid_q[j] && (ent_index_q[i] == ent_index_q[j])) begin
+          duplicate_index = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_unique_index :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_index);
+  a_hit_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) act_valid_q |-> $onehot0(act_hit_q));
+  a_r_id_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_rsp.r_valid |-> (32'(axi_rsp.r.id) < Entries) && ent_valid_q[r_entry] &&
+      ent_sent_q[r_entry] && !ent_done_q[r_entry]);
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_rsp.r_valid |-> axi_rsp.r.last == r_beat);
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_req.ar_valid && !axi_rsp.ar_ready |=> axi_req.ar_valid && $stable(
+      axi_req.ar
+  ));
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_req.aw_valid && !axi_rsp.aw_ready |=> axi_req.aw_valid && $stable(
+      axi_req.aw
+  ));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_req.w_valid && !axi_rsp.w_ready |=> axi_req.w_valid && $stable(
+      axi_req.w
+  ));
+  a_ram_users_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_load && ram_store));
+  a_no_append_under_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> !act_append && !apply_pop);
+  a_no_input_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n) !active |-> !in_ready);
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry_check
+    a_valid_by_alloc :
+    assert property (@(posedge clk) disable iff (!rst_n) ent_valid_q[e] && !$past(
+        ent_valid_q[e]
+    ) |-> $past(
+        act_alloc && alloc_sel[e]
+    ));
+    a_freed_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        ent_valid_q[e]
+    ) && !ent_valid_q[e] |-> $past(
+        !wr_busy[e] && !pend_nonempty[e] && !applying[e] && ent_done_q[e]
+    ));
+    a_apply_valid_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) applying[e] |-> ent_valid_q[e]);
+    a_list_needs_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) pend_nonempty[e] |-> ent_valid_q[e]);
+    a_writes_need_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_busy[e] |-> ent_valid_q[e]);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
