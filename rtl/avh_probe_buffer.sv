@@ -1,0 +1,211 @@
+// Probe buffer of the probe engine: waiting tuples, list links, matched flags and batch tags.
+module avh_probe_buffer
+  import avh_pkg::*;
+#(
+    parameter avh_cfg_t Cfg = AvhCfgDefault,
+    localparam int unsigned Slots = Cfg.slots,
+    localparam int unsigned SlotIdW = $clog2(Cfg.slots),
+    localparam int unsigned CreditW = $clog2(Cfg.slots + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic drop,   // free every slot
+
+    // Acceptance reserves a slot, the first lookup stage takes it
+    input  logic               reserve,
+    output logic               slot_ok,
+    input  logic               take,
+    input  logic [ TupleW-1:0] take_tuple,
+    input  logic [   TagW-1:0] take_tag,
+    output logic [SlotIdW-1:0] take_slot,
+
+    // List link written by the second lookup stage
+    input logic               link_valid,
+    input logic [SlotIdW-1:0] link_slot,
+    input logic [SlotIdW-1:0] link_next,
+    input logic               link_last,
+
+    // Walk: list order and tuple reads
+    input  logic [SlotIdW-1:0] list_slot,
+    output logic [SlotIdW-1:0] list_next,
+    output logic               list_last,
+    input  logic               tuple_re,
+    input  logic [SlotIdW-1:0] tuple_raddr,
+    output logic [ TupleW-1:0] tuple_rdata,
+
+    // Walk: the probe being emitted
+    input  logic [SlotIdW-1:0] stage_slot,
+    output logic [   TagW-1:0] stage_tag,
+    input  logic [SlotIdW-1:0] emit_slot,
+    output logic               emit_matched,
+    input  logic               emit_done,
+    input  logic               emit_hit,
+    input  logic               emit_release,
+
+    output logic               empty,
+    output logic [CreditW-1:0] used
+);
+
+  // STATE
+  logic [  Slots-1:0] free_q;
+  logic [SlotIdW-1:0] link_q       [Slots];
+  logic [  Slots-1:0] last_q;
+  logic [  Slots-1:0] matched_q;
+  logic [   TagW-1:0] tag_q        [Slots];
+  logic [SlotIdW-1:0] cand_q;
+  logic               cand_valid_q;
+  logic [CreditW-1:0] credit_q;
+
+  assign slot_ok      = (credit_q != '0);
+  assign take_slot    = cand_q;
+  assign list_next    = link_q[list_slot];
+  assign list_last    = last_q[list_slot];
+  assign emit_matched = matched_q[emit_slot];
+  assign stage_tag    = tag_q[stage_slot];
+  assign empty        = &free_q;
+
+  always_comb begin
+    used = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      used += CreditW'(!free_q[s]);
+    end
+  end
+
+  // FREE SLOT CANDIDATE
+  // The candidate is picked a cycle ahead from the registered free set. Both
+  // picks, with and without the slot taken this cycle, are made from registers,
+  // and the late take only selects between them. Reserve-at-acceptance credits
+  // make sure a candidate exists by the time a probe reaches the take stage.
+  logic [  Slots-1:0] cand_hot_q;  // the candidate as a one-hot vector
+  logic [  Slots-1:0] free_other;
+  logic [  Slots-1:0] pick_any_hot;
+  logic [  Slots-1:0] pick_other_hot;
+  logic [SlotIdW-1:0] pick_any;
+  logic [SlotIdW-1:0] pick_other;
+  logic               pick_any_valid;
+  logic               pick_other_valid;
+
+  assign free_other = free_q & ~cand_hot_q;
+
+  // Lowest set bit by a prefix OR, so the pick is log-depth
+  function automatic logic [Slots-1:0] lowest_one(input logic [Slots-1:0] bits);
+    logic [Slots-1:0] below;
+    below = bits << 1;
+    for (int unsigned d = 1; d < Slots; d <<= 1) begin
+      below |= below << d;
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [SlotIdW-1:0] encode(input logic [Slots-1:0] onehot);
+    logic [SlotIdW-1:0] index;
+    index = '0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      index |= onehot[i] ? SlotIdW'(i) : '0;
+    end
+    return index;
+  endfunction
+
+  assign pick_any_hot     = lowest_one(free_q);
+  assign pick_other_hot   = lowest_one(free_other);
+  assign pick_any         = encode(pick_any_hot);
+  assign pick_other       = encode(pick_other_hot);
+  assign pick_any_valid   = (free_q != '0);
+  assign pick_other_valid = (free_other != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_q       <= '0;
+      cand_hot_q   <= '0;
+      cand_valid_q <= 1'b0;
+    end else if (take) begin
+      cand_q       <= pick_other;
+      cand_hot_q   <= pick_other_hot;
+      cand_valid_q <= pick_other_valid;
+    end else begin
+      cand_q       <= pick_any;
+      cand_hot_q   <= pick_any_hot;
+      cand_valid_q <= pick_any_valid;
+    end
+  end
+
+  // CREDITS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= CreditW'(Slots);
+    end else if (drop) begin
+      credit_q <= CreditW'(Slots);
+    end else begin
+      credit_q <= credit_q - CreditW'(reserve) + CreditW'(emit_done && emit_release);
+    end
+  end
+
+  // SLOT FLAGS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q    <= '1;
+      last_q    <= '0;
+      matched_q <= '0;
+    end else if (drop) begin
+      free_q <= '1;
+    end else begin
+      if (take) begin
+        free_q[cand_q]    <= 1'b0;
+        matched_q[cand_q] <= 1'b0;
+      end
+      if (link_valid) begin
+        last_q[link_slot] <= link_last;
+      end
+      if (emit_done && emit_hit) begin
+        matched_q[emit_slot] <= 1'b1;
+      end
+      if (emit_done && emit_release) begin
+        free_q[emit_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // LINKS AND TAGS (datapath, not reset)
+  always_ff @(posedge clk) begin
+    if (link_valid) begin
+      link_q[link_slot] <= link_next;
+    end
+    if (take) begin
+      tag_q[cand_q] <= take_tag;
+    end
+  end
+
+  // TUPLE RAM
+  avh_ram_1r1w #(
+      .Depth(Slots),
+      .Width(TupleW)
+  ) u_tuple_ram (
+      .clk  (clk),
+      .re   (tuple_re),
+      .raddr(tuple_raddr),
+      .rdata(tuple_rdata),
+      .we   (take),
+      .waddr(cand_q),
+      .wdata(take_tuple)
+  );
+
+  // ASSERTIONS
+  // Assertions sample rst_n in disable iff, which is not a synchronous flop use
+  /* verilator lint_off SYNCASYNCNET */
+  a_take_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> cand_valid_q && free_q[cand_q]);
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !drop |-> (CreditW'(Slots) - used) >= credit_q);
+  a_link_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> !free_q[link_slot]);
+  a_release_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    emit_done && emit_release && !drop |-> !free_q[emit_slot]);
+  a_read_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) tuple_re && !drop |-> !free_q[tuple_raddr]);
+  a_no_take_on_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> !take && !reserve);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
