@@ -1,0 +1,7 @@
+../../../rtl/avh_pkg.sv
+../../../rtl/avh_job_counters.sv
+../../../rtl/avh_err_capture.sv
+../../../rtl/avh_csr.sv
+../../../rtl/avh_control.sv
+lite_manager.sv
+tb_control.sv

@@ -1,0 +1,187 @@
+// Job counters and the stream error count, as split adders with registered carries.
+module avh_job_counters
+  import avh_pkg::*;
+#(
+    parameter avh_cfg_t Cfg = AvhCfgDefault
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                              clear,
+    input logic                              busy,
+    input logic        [$clog2(Lanes+1)-1:0] ingress_accepted,
+    input logic        [$clog2(Lanes+1)-1:0] records_emitted,
+    input logic                              batch_closed,
+    input avh_events_t                       chan_events     [Cfg.channels],
+    input logic        [$clog2(Lanes+1)-1:0] stream_errors,
+
+    output logic [JobCounterW/2-1:0] counter_low  [NumJobCounters],
+    output logic [JobCounterW/2-1:0] counter_high [NumJobCounters],
+    output logic                     counter_carry[NumJobCounters],
+    output logic [    LiteDataW-1:0] stream_count,
+    output logic                     stream_event
+);
+
+  localparam int unsigned Channels = Cfg.channels;
+  localparam int unsigned HalfW = JobCounterW / 2;
+  localparam int unsigned LaneCountW = $clog2(Lanes + 1);
+  localparam int unsigned GroupSize = 4;
+  localparam int unsigned Groups = (Channels + GroupSize - 1) / GroupSize;
+  localparam int unsigned GroupSumW = EventW + unsigned'($clog2(GroupSize));
+  localparam int unsigned IncW = EventW + unsigned'($clog2(MaxChannels));
+
+  // Channel event kinds, numbered as the fields of avh_events_t from its last one
+  localparam int unsigned EvBloomAbsent = 0;
+  localparam int unsigned EvChainHops = 1;
+  localparam int unsigned EvBucketReads = 2;
+  localparam int unsigned EvMatches = 3;
+  localparam int unsigned EvProbes = 4;
+  localparam int unsigned EvUncertain = 5;
+  localparam int unsigned EvDropped = 6;
+  localparam int unsigned EvInserted = 7;
+  localparam int unsigned EventKinds = unsigned'($bits(avh_events_t)) / EventW;
+
+  typedef logic [EventKinds-1:0][EventW-1:0] event_kinds_t;
+
+  // INPUT REGISTERS
+  event_kinds_t                  events_q   [Channels];
+  logic         [LaneCountW-1:0] accepted_q;
+  logic         [LaneCountW-1:0] emitted_q;
+  logic                          batch_q;
+  logic                          busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < Channels; c++) begin
+        events_q[c] <= '0;
+      end
+      accepted_q <= '0;
+      emitted_q  <= '0;
+      batch_q    <= 1'b0;
+      busy_q     <= 1'b0;
+    end else begin
+      for (int unsigned c = 0; c < Channels; c++) begin
+        events_q[c] <= event_kinds_t'(chan_events[c]);
+      end
+      accepted_q <= ingress_accepted;
+      emitted_q  <= records_emitted;
+      batch_q    <= batch_closed;
+      busy_q     <= busy;
+    end
+  end
+
+  // CHANNEL SUMS
+  // Two adder stages (groups of four, then groups) keep each add short.
+  logic [GroupSumW-1:0] group_sum_q[    Groups] [EventKinds];
+  logic [     IncW-1:0] total_q    [EventKinds];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        for (int unsigned k = 0; k < EventKinds; k++) begin
+          group_sum_q[g][k] <= '0;
+        end
+      end
+      for (int unsigned k = 0; k < EventKinds; k++) begin
+        total_q[k] <= '0;
+      end
+    end else begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        for (int unsigned k = 0; k < EventKinds; k++) begin
+          logic [GroupSumW-1:0] sum;
+          sum = '0;
+          for (int unsigned m = 0; m < GroupSize; m++) begin
+            if (g * GroupSize + m < Channels) begin
+              sum = sum + GroupSumW'(events_q[g*GroupSize+m][k]);
+            end
+          end
+          group_sum_q[g][k] <= sum;
+        end
+      end
+
+      for (int unsigned k = 0; k < EventKinds; k++) begin
+        logic [IncW-1:0] sum;
+        sum = '0;
+        for (int unsigned g = 0; g < Groups; g++) begin
+          sum = sum + IncW'(group_sum_q[g][k]);
+        end
+        total_q[k] <= sum;
+      end
+    end
+  end
+
+  // INCREMENTS
+  logic [IncW-1:0] increment[NumJobCounters];
+
+  always_comb begin
+    increment[CntAccepted]    = IncW'(accepted_q);
+    // No predicate unit is built yet, so nothing is ever filtered
+    increment[CntFiltered]    = '0;
+    increment[CntInserted]    = total_q[EvInserted];
+    increment[CntDropped]     = total_q[EvDropped];
+    increment[CntUncertain]   = total_q[EvUncertain];
+    increment[CntProbes]      = total_q[EvProbes];
+    increment[CntMatches]     = total_q[EvMatches];
+    increment[CntEmitted]     = IncW'(emitted_q);
+    increment[CntBucketReads] = total_q[EvBucketReads];
+    increment[CntChainHops]   = total_q[EvChainHops];
+    increment[CntBloomAbsent] = total_q[EvBloomAbsent];
+    increment[CntBatches]     = IncW'(batch_q);
+    increment[CntBusyCycles]  = IncW'(busy_q);
+  end
+
+  // COUNTERS
+  // The low half adds the increment and keeps its carry out in a flop, which
+  // the high half adds one cycle later. The value is therefore
+  // (high + carry) * 2^24 + low at every cycle, and readers complete it.
+  for (genvar i = 0; i < NumJobCounters; i++) begin : g_counter
+    logic [HalfW:0] low_sum;
+
+    assign low_sum = {1'b0, counter_low[i]} + (HalfW + 1)'(increment[i]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counter_low[i]   <= '0;
+        counter_high[i]  <= '0;
+        counter_carry[i] <= 1'b0;
+      end else if (clear) begin
+        counter_low[i]   <= '0;
+        counter_high[i]  <= '0;
+        counter_carry[i] <= 1'b0;
+      end else begin
+        counter_low[i]   <= low_sum[HalfW-1:0];
+        counter_carry[i] <= low_sum[HalfW];
+        counter_high[i]  <= counter_high[i] + HalfW'(counter_carry[i]);
+      end
+    end
+  end
+
+  // STREAM ERRORS
+  // Two 16-bit halves with the carry between them in a flop. stream_count is
+  // a copy resolved one cycle later, which is always exact. Reset alone
+  // clears it.
+  localparam int unsigned WordHalfW = LiteDataW / 2;
+
+  logic [LaneCountW-1:0] stream_in_q;
+  logic [ WordHalfW-1:0] stream_low_q;
+  logic [ WordHalfW-1:0] stream_high_q;
+  logic                  stream_carry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_in_q    <= '0;
+      stream_low_q   <= '0;
+      stream_high_q  <= '0;
+      stream_carry_q <= 1'b0;
+      stream_count   <= '0;
+    end else begin
+      stream_in_q <= stream_errors;
+      {stream_carry_q, stream_low_q} <= {1'b0, stream_low_q} + (WordHalfW + 1)'(stream_in_q);
+      stream_high_q <= stream_high_q + WordHalfW'(stream_carry_q);
+      stream_count <= {stream_high_q + WordHalfW'(stream_carry_q), stream_low_q};
+    end
+  end
+
+  assign stream_event = stream_in_q != '0;
+
+endmodule
