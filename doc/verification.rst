@@ -1,0 +1,261 @@
+Verification
+============
+
+The top-level testbench checks the hash join at its ports against a
+transaction-level reference model. The model and the tests were written from
+the *Artvin-HJ interface specification* alone, without reading the RTL.
+Register offsets, field positions and hash constants are typed into the
+testbench package from the specification, so the testbench shares nothing but
+the port structs with the design.
+
+Testbench
+---------
+
+``dv/tb/tb_top.sv`` instantiates ``avh_hash_join`` with the default
+configuration, or with the reduced one when ``AVH_REDUCED`` is defined. It
+drives the clock and the asynchronous reset, counts cycles, runs a watchdog and
+watches ``irq``. The test is chosen with ``+TEST=<name>`` and the seed is the
+simulator's own. Every test ends with ``PASS <name>``. On a mismatch the
+testbench reports the test, the seed, the stimulus and the expected and seen
+values, and the run fails.
+
+The classes in ``avh_tb_pkg`` are:
+
+- ``avh_tb_hbm_port``, one per AXI4 port, over one sparse memory of 64-byte
+  lines (``avh_tb_memory``). Each transaction gets a latency drawn uniformly
+  from a range (100 to 200 cycles by default). Responses leave out of order
+  across IDs and in order within one ID. Read beats of different IDs can be
+  interleaved. A read may overtake a write whose B has not been sent, because
+  a write lands in memory when its B is first presented. AWREADY can wait for
+  the burst's W data. AR, AW, W readiness and R, B validity are random or
+  always on, and ARREADY and AWREADY can be held low. SLVERR or DECERR can be
+  injected on chosen lines for reads or writes. A line never written reads as
+  random data, so each test zeroes the home regions through a backdoor as the
+  specification requires software to.
+- Protocol checks on every port: VALID held and payload stable until READY,
+  ``len`` 1, ``size`` 5, INCR, 64-byte aligned, ``cache`` and ``prot`` zero,
+  WLAST on the second beat, WSTRB all set, at most 64 reads and 64 writes outstanding
+  (counted from the first VALID), no VALID in reset. The peak number of reads
+  outstanding is measured per port.
+- ``avh_tb_stream_source`` sends batches of four-lane beats with TLAST, absent
+  lanes, beats without tuples inside a batch and random or full-rate TVALID.
+  ``avh_tb_stream_sink`` takes results with random or full-rate TREADY and
+  checks that a presented beat is held unchanged until taken.
+- ``avh_tb_lite_driver`` reads and writes registers and checks OKAY responses.
+- ``avh_tb_model`` keeps the build relation as a map from key to payloads and
+  gives, for each probe tuple, its match count and the records of the join
+  type. It also gives each batch's end marker fields and the job counters.
+  The hash is computed independently and checked against the specification's
+  test vectors at time zero. The model keeps its own image of the Bloom
+  filter, set by the build tuples of a filter-on build and cleared at its
+  start, so ``BLOOM_ABSENT`` is predicted exactly, false positives included.
+  It applies the probe predicate, so ``FILTERED``, ``probe_count`` and the
+  records leave out rejected tuples. Keys with chosen hash bits are made by
+  inverting the hash (both multipliers are odd, and a shift by 33 undoes
+  itself).
+- ``avh_tb_scoreboard`` compares records as multisets with exact counts.
+  Every probe payload carries the job, the batch number and a row number, so
+  each record is charged to its batch although records are unordered and
+  records of batch ``k+1`` may precede marker ``k``. Each end marker is
+  checked for its fields, for order, for being the only one of its batch and
+  for following every record of its batch. Lane layout, unused lanes and
+  abort markers are checked too.
+- ``avh_tb_table_checker`` walks every chain from every home bucket of every
+  channel after a build. A chain must hold exactly the tuples inserted into its
+  bucket, the home bucket ``((n-1) mod 3)+1`` of them and each overflow bucket
+  3, with the job's epoch and clear reserved bits. The overflow buckets in use
+  must match ``BUMP[c]``. After a stop the checker only requires that every
+  tuple found was inserted and counts them.
+- ``avh_tb_env`` connects the above and holds the job flow: program and read
+  back the descriptor, start the build, send batches, drain into probe, send
+  probe batches, finish, and wait for ``phase_done`` or ``stop_done`` through
+  ``irq`` and ``INT_STATUS``. At each phase end it reads the job counters
+  (``ACCEPTED``, ``FILTERED``, ``INSERTED``, ``PROBES``, ``MATCHES``,
+  ``EMITTED``, ``BLOOM_ABSENT``, ``BATCHES``, and zero for the error
+  counters) and compares them with the model. After every command it reads
+  ``STATUS`` once and requires the new state or a later one. It also checks that no batch opened with 16
+  batches already open, using the cycle each batch's first beat was taken and
+  the cycle each marker was taken.
+
+Tests
+-----
+
+The tests are in ``dv/tests`` and listed with their seeds in
+``dv/tests/regress.list``. Review findings are those of the design review
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - test
+     - stimulus and checks
+     - findings
+   * - ``smoke``
+     - small inner join on all channels, table check, counters
+     -
+   * - ``inner_random``
+     - 1,200 build tuples over 300 keys, so duplicate keys and chains;
+       random TVALID (60%) and TREADY (50%), random memory readiness,
+       AWREADY waiting for W, latency 20 to 220, absent lanes and empty beats
+     - D2
+   * - ``join_types``
+     - one table probed by the same keys in inner, semi, anti and count joins
+       through ``start_probe``, each compared with the model
+     -
+   * - ``hot_key``
+     - one key inserted 100 times among others: chain of 34 buckets, checked
+       by the table checker; probed in every join type (100 records per
+       probe, one, none, 100 matches)
+     - R3
+   * - ``one_channel``
+     - every key in one channel, TLAST on beats of four tuples of that
+       channel, in both phases
+     - R2
+   * - ``short_batches``
+     - one-beat batches (0 to 4 tuples) at full rate against 300 to 400
+       cycles of latency; exact marker counts and the 16 open batch limit
+       reached but never passed
+     - R1
+   * - ``build_markers``
+     - 24 build batches, one empty, with a hot key in every batch: one marker
+       per batch with the exact inserted count
+     - R3, R4
+   * - ``interleave64``
+     - interleaved read beats, latency 500 to 700; the peak of reads
+       outstanding must reach 64 on some port
+     - R5
+   * - ``chain_end``
+     - 34 keys in one bucket; semi and anti probes whose only match is in
+       the last bucket, and absent keys of the same bucket
+     -
+   * - ``reset_mid``
+     - reset in the build phase and in the probe phase with traffic
+       outstanding, an ID read presented in the first cycle after each
+       release and taken by the third, then a clean join on fresh tables
+     -
+   * - ``registers``
+     - unmapped addresses, partial WSTRB, every descriptor refusal, commands
+       not valid in a state, descriptor writes outside idle, command priority
+       (lowest valid wins, abort wins over all)
+     - D5
+   * - ``stream_errors``
+     - mixed TKEEP lanes dropped and counted in ``STREAM_ERRORS`` with the
+       stream interrupt; beats without tuples inside a batch
+     -
+   * - ``chain_loop``
+     - a chain looped in memory by backdoor; the probe must stop with the
+       chain error at the home bucket address, then a clean job
+     - R7
+   * - ``abort_stall``
+     - abort in the probe phase with results stalled, 64 reads outstanding
+       and ARREADY held low; the stop must wait for the AR, then the abort
+       marker, ``resume`` and a clean job
+     - R8, D1, D4
+   * - ``build_errors``
+     - SLVERR and DECERR on a build read and on a build write of a hot
+       bucket: error capture, ``INSERTED + DROPPED = ACCEPTED``, tuples in
+       the table against ``INSERTED``
+     - R9, D3
+   * - ``probe_hop_error``
+     - SLVERR on an overflow bucket read in the probe phase
+     -
+   * - ``overflow_exhausted``
+     - an overflow region of four buckets exhausted by a hot key alone in
+       its channel, 16 of its tuples in the first batch: error 5 at
+       ``OVF_LIMIT[c]``, counts exact up to the stop, and a first marker, if
+       made, counting one tuple less than the batch
+     - D3
+   * - ``bloom_no_fn``
+     - four filter-on builds, one per join type, with duplicate keys and
+       random timing; every build key is probed, with the previous build's
+       keys and random keys, and compared with the model, ``BLOOM_ABSENT``
+       exact. One build queues its beats before ``start_build``, and no beat
+       may be taken in the idle or clear state. Inner and anti tables are
+       probed again through ``start_probe`` without a ``JOB`` write
+     -
+   * - ``bloom_bank``
+     - 1,600 build keys all in one Bloom bank, four per beat at full rate:
+       whole beats on one filter word for five beats, beats alternating
+       between two words, lanes alternating between two words. Keys of one
+       word own disjoint bits, so a lost fill shows as a false negative. The
+       probes repeat the build order and add near misses in the same words;
+       inner and anti joins
+     -
+   * - ``bloom_stale``
+     - ``filter_valid`` set by a drain into probe with ``bloom_en``, kept by
+       ``finish`` and by ``PRED_LO``/``PRED_HI`` writes, cleared by
+       ``start_build`` and by writes of ``JOB``, ``EPOCH``, ``TABLE_BASE``
+       and ``OVF_LIMIT`` with their own values; ``start_probe`` with the
+       filter on after each clear, after a build without the filter and
+       after a build finished from the build phase is refused with
+       ``CONFIG_ERR`` 4 and leaves the state idle
+     -
+   * - ``predicate_bounds``
+     - a build with a predicate that would reject everything (no effect);
+       then in every join type: ``PRED_LO = PRED_HI`` (0, 2^32-1 or random),
+       ``PRED_LO > PRED_HI``, the full range and a random range, with payload
+       values on, just inside and just outside each bound; ``predicate_en``
+       clear; predicate and Bloom filter together in an anti join.
+       ``FILTERED`` and every marker count exact
+     -
+   * - ``perf_build``
+     - 2^18 unique keys, 2^14 buckets per channel, batches of 4,096, latency
+       100 to 200, memory and streams never stalled
+     -
+   * - ``perf_probe``
+     - the same table, 2^18 uniform probes that all match
+     - R1
+   * - ``perf_zipf``
+     - the same table, 2^18 probes with Zipf 1.0 keys drawn from a
+       precomputed CDF
+     -
+   * - ``perf_probe_b256``
+     - as ``perf_probe`` with batches of 256 tuples (reported, no target)
+     - R1
+   * - ``perf_bloom``
+     - the filter on, 2^17 build keys, 2^17 probes of which 10% are build
+       keys, 2^14 buckets per channel; bucket reads of the probe phase over
+       probe tuples
+     -
+   * - ``perf_probe_bloom``
+     - ``perf_probe`` with the filter on (reported, no target)
+     -
+
+The throughput of a phase is its tuples over the cycles from the first beat
+taken to the last end marker of the phase. The performance tests print
+``PERF <name> <value> tuples/cycle target >= <t> MET|MISSED`` against the
+targets of the requirements (build 2.0, uniform probe 3.2, Zipf probe 1.5).
+``perf_bloom`` prints ``PERF perf_bloom <value> reads/probe target <= 0.15
+MET|MISSED``, from the difference of ``BUCKET_READS`` across the probe phase
+(the counters run on through the ``probe`` command). A missed target does not
+fail the test, and the results are still checked against the model.
+
+The Bloom and predicate tests read ``CAPABILITY`` first. In a build without
+the unit they print ``SKIP <name>`` with the register value and pass, so the
+reduced build runs them as a check of that bit only.
+
+Running
+-------
+
+``make test`` runs the list on both builds. One test runs with the file list
+``dv/tb/tb.f`` (paths relative to the list, so it is read with ``-F``), top
+``tb_top``, ``+TEST=<name>`` and ``-DAVH_REDUCED`` for the reduced build.
+Verilator runs the same sources with ``--binary --timing --assert``.
+
+Reading of the specification
+----------------------------
+
+Where the specification leaves a choice, the testbench takes the following
+reading:
+
+- The job counters are cleared only by ``start_build`` and ``start_probe``,
+  so after a build and a ``probe`` command they hold the sums of both phases.
+- An error does not stop the job at once. End markers made before the stop
+  takes effect are legal and must count exactly what their batches did, so
+  a batch with an insert that failed for an exhausted overflow region shows
+  that insert as not inserted.
+- ``filter_valid`` is cleared by any write of the listed registers, also
+  one with the value they already hold, and only by those.
+- ``BUCKET_READS`` is not predicted exactly, because probes that meet on one
+  bucket may share a read. Only ``perf_bloom`` measures it.

@@ -1,0 +1,325 @@
+// HBM pseudo-channel model behind one AXI4 port
+class avh_tb_hbm_port;
+  typedef struct {
+    tb_addr_t        addr;
+    longint unsigned ready_at;
+    bit [1:0]        resp;
+    bit [511:0]      data;
+    int              beat;
+  } read_t;
+
+  typedef struct {
+    tb_addr_t        addr;
+    bit [511:0]      data;
+    bit [63:0]       strb;
+    longint unsigned ready_at;
+    bit [1:0]        resp;
+    bit              applied;
+  } write_t;
+
+  typedef struct {
+    bit [5:0] id;
+    tb_addr_t addr;
+  } aw_t;
+
+  typedef struct {
+    bit [511:0] data;
+    bit [63:0]  strb;
+  } burst_t;
+
+  int unsigned              port;
+  virtual avh_tb_axi_if     vif;
+  avh_tb_memory             mem;
+  avh_tb_mem_knobs          knobs;
+
+  read_t                    rd_q[64][$];
+  write_t                   wr_q[64][$];
+  aw_t                      aw_q[$];
+  burst_t                   w_q[$];
+  burst_t                   w_cur;
+  int                       w_beats;
+  int                       rd_total;
+  int                       wr_total;
+  longint unsigned          aw_accepted;
+  longint unsigned          w_bursts;
+  longint unsigned          b_done;
+  int                       r_open_id;
+
+  // Previous cycle, for the stability checks
+  bit                       ar_wait;
+  bit                       aw_wait;
+  bit                       w_wait;
+  avh_pkg::avh_axi_ax_t     ar_prev;
+  avh_pkg::avh_axi_ax_t     aw_prev;
+  avh_pkg::avh_axi_w_t      w_prev;
+
+  // Statistics
+  int                       peak_reads;
+  int                       peak_writes;
+  longint unsigned          reads_done;
+  longint unsigned          writes_done;
+  int                       reads_now;
+  int                       writes_now;
+  longint unsigned          read_errors_sent;
+  longint unsigned          ar_count;      // never cleared, for the BUCKET_READS check
+  longint unsigned          ar_ovf_count;  // of them, reads in the overflow region
+  tb_addr_t                 ovf_base;
+  tb_addr_t                 ovf_limit;
+  longint unsigned          write_errors_sent;
+
+  function new(int unsigned port, virtual avh_tb_axi_if vif, avh_tb_memory mem, avh_tb_mem_knobs knobs);
+    this.port = port;
+    this.vif = vif;
+    this.mem = mem;
+    this.knobs = knobs;
+    clear();
+  endfunction
+
+  function void clear();
+    foreach (rd_q[i]) rd_q[i].delete();
+    foreach (wr_q[i]) wr_q[i].delete();
+    aw_q.delete();
+    w_q.delete();
+    w_beats = 0;
+    rd_total = 0;
+    wr_total = 0;
+    aw_accepted = 0;
+    w_bursts = 0;
+    b_done = 0;
+    r_open_id = -1;
+    ar_wait = 0;
+    aw_wait = 0;
+    w_wait = 0;
+    reads_now = 0;
+    writes_now = 0;
+  endfunction
+
+  function bit busy();
+    return (rd_total != 0) || (wr_total != 0) || (aw_q.size() != 0) || (w_q.size() != 0) || (w_beats != 0);
+  endfunction
+
+  function int unsigned latency();
+    return $urandom_range(knobs.lat_max, knobs.lat_min);
+  endfunction
+
+  function string name();
+    return $sformatf("port %0d", port);
+  endfunction
+
+  function void check_ax(string kind, avh_pkg::avh_axi_ax_t ax);
+    if (ax.len != 8'd1 || ax.size != 3'd5 || ax.burst != 2'b01 || ax.addr[5:0] != 6'd0 ||
+        ax.cache != 4'd0 || ax.prot != 3'd0)
+      tb_error($sformatf("%s %s: addr %h len %0d size %0d burst %0d cache %0d prot %0d, expected a 64-byte aligned INCR burst of len 1 size 5 cache 0 prot 0",
+                         name(), kind, ax.addr, ax.len, ax.size, ax.burst, ax.cache, ax.prot));
+  endfunction
+
+  task run();
+    avh_pkg::avh_axi_req_t req;
+    avh_pkg::avh_axi_rsp_t rsp;
+    forever begin
+      @(posedge vif.clk);
+      req = vif.req;
+      rsp = vif.rsp;
+      if (!vif.rst_n) begin
+        if (req.ar_valid === 1'b1 || req.aw_valid === 1'b1 || req.w_valid === 1'b1)
+          tb_error($sformatf("%s: VALID raised in reset", name()));
+        clear();
+        vif.rsp <= '0;
+        continue;
+      end
+      if ($isunknown({req.ar_valid, req.aw_valid, req.w_valid, req.r_ready, req.b_ready}))
+        tb_error($sformatf("%s: unknown VALID or READY", name()));
+      sample(req, rsp);
+      drive(req, rsp);
+    end
+  endtask
+
+  function void sample(avh_pkg::avh_axi_req_t req, avh_pkg::avh_axi_rsp_t rsp);
+    longint unsigned aw_started;
+    longint unsigned w_started;
+    int              id;
+
+    // STABILITY
+    if (ar_wait && (!req.ar_valid || req.ar != ar_prev))
+      tb_error($sformatf("%s: ARVALID dropped or AR changed before ARREADY (was %h)", name(), ar_prev.addr));
+    if (aw_wait && (!req.aw_valid || req.aw != aw_prev))
+      tb_error($sformatf("%s: AWVALID dropped or AW changed before AWREADY (was %h)", name(), aw_prev.addr));
+    if (w_wait && (!req.w_valid || req.w != w_prev))
+      tb_error($sformatf("%s: WVALID dropped or W changed before WREADY", name()));
+    ar_wait = req.ar_valid && !rsp.ar_ready;
+    aw_wait = req.aw_valid && !rsp.aw_ready;
+    w_wait = req.w_valid && !rsp.w_ready;
+    ar_prev = req.ar;
+    aw_prev = req.aw;
+    w_prev = req.w;
+
+    // OUTSTANDING
+    reads_now = rd_total + int'(req.ar_valid);
+    aw_started = aw_accepted + longint'(req.aw_valid);
+    w_started = w_bursts + longint'((w_beats != 0) || req.w_valid);
+    writes_now = int'(((aw_started > w_started) ? aw_started : w_started) - b_done);
+    if (reads_now > peak_reads) peak_reads = reads_now;
+    if (writes_now > peak_writes) peak_writes = writes_now;
+    if (reads_now > TbMaxOutstanding)
+      tb_error($sformatf("%s: %0d reads outstanding, limit %0d", name(), reads_now, TbMaxOutstanding));
+    if (writes_now > TbMaxOutstanding)
+      tb_error($sformatf("%s: %0d writes outstanding, limit %0d", name(), writes_now, TbMaxOutstanding));
+
+    // AR
+    if (req.ar_valid && rsp.ar_ready) begin
+      read_t rd;
+      check_ax("AR", req.ar);
+      ar_count++;
+      if (req.ar.addr >= ovf_base && req.ar.addr < ovf_limit) ar_ovf_count++;
+      rd.addr = req.ar.addr;
+      rd.ready_at = tb_cycle + latency();
+      rd.resp = mem.read_resp(req.ar.addr);
+      rd.data = '0;
+      rd.beat = 0;
+      rd_q[req.ar.id].push_back(rd);
+      rd_total++;
+    end
+
+    // R
+    if (rsp.r_valid && req.r_ready) begin
+      id = rsp.r.id;
+      if (rd_q[id].size() == 0) begin
+        tb_error($sformatf("%s: R taken for ID %0d with nothing queued (model)", name(), id));
+      end else if (rd_q[id][0].beat == 0) begin
+        rd_q[id][0].beat = 1;
+        r_open_id = id;
+      end else begin
+        void'(rd_q[id].pop_front());
+        rd_total--;
+        reads_done++;
+        if (r_open_id == id) r_open_id = -1;
+      end
+    end
+
+    // AW
+    if (req.aw_valid && rsp.aw_ready) begin
+      aw_t aw;
+      check_ax("AW", req.aw);
+      aw.id = req.aw.id;
+      aw.addr = req.aw.addr;
+      aw_q.push_back(aw);
+      aw_accepted++;
+    end
+
+    // W
+    if (req.w_valid && rsp.w_ready) begin
+      if (req.w.last != (w_beats == 1))
+        tb_error($sformatf("%s: WLAST %0d on beat %0d of a two-beat burst", name(), req.w.last, w_beats));
+      if (req.w.strb != '1) tb_error($sformatf("%s: WSTRB %h, expected all set", name(), req.w.strb));
+      w_cur.data[256*w_beats+:256] = req.w.data;
+      w_cur.strb[32*w_beats+:32] = req.w.strb;
+      if (w_beats == 1) begin
+        w_q.push_back(w_cur);
+        w_bursts++;
+        w_beats = 0;
+      end else begin
+        w_beats = 1;
+      end
+    end
+
+    // B
+    if (rsp.b_valid && req.b_ready) begin
+      id = rsp.b.id;
+      if (wr_q[id].size() == 0) begin
+        tb_error($sformatf("%s: B taken for ID %0d with nothing queued (model)", name(), id));
+      end else begin
+        void'(wr_q[id].pop_front());
+        wr_total--;
+        b_done++;
+        writes_done++;
+      end
+    end
+
+    // Address and data meet in order
+    while (aw_q.size() != 0 && w_q.size() != 0) begin
+      aw_t    aw;
+      burst_t burst;
+      write_t wr;
+      aw = aw_q.pop_front();
+      burst = w_q.pop_front();
+      wr.addr = aw.addr;
+      wr.data = burst.data;
+      wr.strb = burst.strb;
+      wr.ready_at = tb_cycle + latency();
+      wr.resp = mem.write_resp(aw.addr);
+      wr.applied = 0;
+      wr_q[aw.id].push_back(wr);
+      wr_total++;
+    end
+  endfunction
+
+  function void drive(avh_pkg::avh_axi_req_t req, avh_pkg::avh_axi_rsp_t rsp);
+    avh_pkg::avh_axi_rsp_t next;
+    int                    pick;
+    int                    count;
+
+    next = rsp;
+    next.ar_ready = !knobs.hold_ar && tb_chance(knobs.ar_ready_pct);
+    next.aw_ready = !knobs.hold_aw && tb_chance(knobs.aw_ready_pct) && (!knobs.aw_wait_w || w_q.size() != 0);
+    next.w_ready = !knobs.hold_aw && tb_chance(knobs.w_ready_pct);
+
+    // R: hold a beat not taken, else pick a ready ID
+    if (!(rsp.r_valid && !req.r_ready)) begin
+      next.r_valid = 1'b0;
+      pick = -1;
+      if (rd_total != 0 && tb_chance(knobs.r_valid_pct)) begin
+        if (!knobs.interleave && r_open_id >= 0) begin
+          pick = r_open_id;
+        end else begin
+          count = 0;
+          for (int id = 0; id < 64; id++) begin
+            if (rd_q[id].size() != 0 && rd_q[id][0].ready_at <= tb_cycle) begin
+              count++;
+              if ($urandom_range(count - 1, 0) == 0) pick = id;
+            end
+          end
+        end
+      end
+      if (pick >= 0) begin
+        if (rd_q[pick][0].beat == 0) begin
+          rd_q[pick][0].data = mem.read_line(rd_q[pick][0].addr);
+          if (rd_q[pick][0].resp != TbRespOkay) read_errors_sent++;
+        end
+        next.r_valid = 1'b1;
+        next.r.id = 6'(pick);
+        next.r.data = rd_q[pick][0].data[256*rd_q[pick][0].beat+:256];
+        next.r.resp = rd_q[pick][0].resp;
+        next.r.last = (rd_q[pick][0].beat == 1);
+      end
+    end
+
+    // B: hold a response not taken, else pick a ready ID; the write lands when its B is first sent
+    if (!(rsp.b_valid && !req.b_ready)) begin
+      next.b_valid = 1'b0;
+      pick = -1;
+      if (wr_total != 0 && tb_chance(knobs.b_valid_pct)) begin
+        count = 0;
+        for (int id = 0; id < 64; id++) begin
+          if (wr_q[id].size() != 0 && wr_q[id][0].ready_at <= tb_cycle) begin
+            count++;
+            if ($urandom_range(count - 1, 0) == 0) pick = id;
+          end
+        end
+      end
+      if (pick >= 0) begin
+        if (!wr_q[pick][0].applied) begin
+          if (wr_q[pick][0].resp == TbRespOkay)
+            mem.write_line(wr_q[pick][0].addr, wr_q[pick][0].data, wr_q[pick][0].strb);
+          else
+            write_errors_sent++;
+          wr_q[pick][0].applied = 1'b1;
+        end
+        next.b_valid = 1'b1;
+        next.b.id = 6'(pick);
+        next.b.resp = wr_q[pick][0].resp;
+      end
+    end
+
+    if (next !== rsp) vif.rsp <= next;
+  endfunction
+endclass

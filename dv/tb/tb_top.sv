@@ -1,0 +1,134 @@
+// Top-level testbench of the hash join.
+module tb_top;
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import avh_pkg::*;
+  import avh_tb_pkg::*;
+  import avh_tests_pkg::*;
+
+`ifdef AVH_REDUCED
+  localparam avh_cfg_t Cfg = AvhCfgReduced;
+`else
+  localparam avh_cfg_t Cfg = AvhCfgDefault;
+`endif
+  localparam int unsigned Channels = Cfg.channels;
+  localparam real HalfPeriod = 0.87;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  always #(HalfPeriod) clk = ~clk;
+
+  avh_tb_ctrl_if ctrl_if (.clk(clk));
+  wire rst_n = ctrl_if.rst_n;
+
+  always @(posedge clk) tb_cycle <= tb_cycle + 1;
+
+  // PORTS
+  avh_tb_stream_if in_if (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  avh_tb_stream_if out_if (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  avh_tb_lite_if lite_if (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  avh_axi_req_t m_axi_req[Channels];
+  avh_axi_rsp_t m_axi_rsp[Channels];
+  virtual avh_tb_axi_if axi_vifs[TbMaxChannels];
+
+  for (genvar c = 0; c < Channels; c++) begin : g_port
+    avh_tb_axi_if axi_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+    );
+    assign axi_if.req = m_axi_req[c];
+    assign m_axi_rsp[c] = axi_if.rsp;
+    initial axi_vifs[c] = axi_if;
+  end
+
+  // DUT
+  avh_hash_join #(
+    .Cfg(Cfg)
+  ) dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tdata (in_if.tdata),
+    .s_axis_tkeep (in_if.tkeep),
+    .s_axis_tlast (in_if.tlast),
+    .s_axis_tvalid(in_if.tvalid),
+    .s_axis_tready(in_if.tready),
+    .m_axis_tdata (out_if.tdata),
+    .m_axis_tkeep (out_if.tkeep),
+    .m_axis_tlast (out_if.tlast),
+    .m_axis_tvalid(out_if.tvalid),
+    .m_axis_tready(out_if.tready),
+    .s_axil_req   (lite_if.req),
+    .s_axil_rsp   (lite_if.rsp),
+    .m_axi_req    (m_axi_req),
+    .m_axi_rsp    (m_axi_rsp),
+    .irq          (ctrl_if.irq)
+  );
+
+  // RESET CHECKS
+  // No port may take a transfer while rst_n is low
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (lite_if.rsp.aw_ready === 1'b1 || lite_if.rsp.w_ready === 1'b1 || lite_if.rsp.ar_ready === 1'b1)
+        tb_error("s_axil READY high in reset");
+      if (lite_if.rsp.b_valid === 1'b1 || lite_if.rsp.r_valid === 1'b1) tb_error("s_axil response in reset");
+    end
+  end
+
+  // IRQ MONITOR
+  longint unsigned irq_rises;
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(ctrl_if.irq)) tb_error("irq unknown");
+    if (!rst_n && ctrl_if.irq === 1'b1) tb_error("irq high in reset");
+    if (rst_n && ctrl_if.irq === 1'b1 && $past(ctrl_if.irq) !== 1'b1) irq_rises++;
+  end
+
+  // WATCHDOG
+  longint unsigned watchdog_limit = 2_000_000;
+  always @(posedge clk) begin
+    if (tb_cycle > watchdog_limit) begin
+      $error("[%s seed %s] watchdog: %0d cycles without finishing", tb_test_name, tb_seed_text, tb_cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // TEST
+  initial begin
+    avh_tb_env    env;
+    avh_test_base test;
+    string        name;
+    longint unsigned limit;
+
+    ctrl_if.rst_n = 1'b0;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    if (!$value$plusargs("SEED=%s", tb_seed_text)) tb_seed_text = "(simulator seed)";
+    tb_test_name = name;
+    #1;
+    env = new(Channels, Cfg.bloom, Cfg.predicate, ctrl_if, in_if, out_if, lite_if, axi_vifs);
+    test = avh_create_test(name, env);
+    if (test == null) $fatal(1, "unknown test %s", name);
+    watchdog_limit = test.watchdog;
+    if ($value$plusargs("WATCHDOG=%d", limit)) watchdog_limit = limit;
+    if (tb_check_hash_vectors() != 0) $fatal(1, "hash vectors");
+    env.start();
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    ctrl_if.rst_n = 1'b1;
+    test.run();
+    env.report_summary();
+    if (tb_errors != 0) $fatal(1, "[%s seed %s] %0d errors", name, tb_seed_text, tb_errors);
+    $display("irq rises %0d, cycles %0d", irq_rises, tb_cycle);
+    $display("PASS %s", name);
+    $finish;
+  end
+endmodule
