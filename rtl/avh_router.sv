@@ -168,8 +168,10 @@ module avh_router
     ));
   end
 
+  // The first cycle after reset is left out: in_ready is still low then
   a_empty_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) empty && !accept |=> in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && empty && !accept |=> in_ready);
 
   // The router is not flushed by a stop, it drains into the channels
   c_stop_drain :
