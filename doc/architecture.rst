@@ -38,8 +38,8 @@ Control drives one ``avh_ctrl_t`` to every unit.
   take nothing more. Control waits for ``mid_batch`` low.
 - ``discard`` makes the ingress take beats and drop them (stopped state).
 - ``stop`` is high while stopping. The ingress takes no new beat, and the
-  ingress and router queues keep draining into the channels, which take every
-  entry and drop it (a dropped build tuple counts in ``events.dropped``). The
+  queues of the ingress, the predicate, the Bloom unit and the router keep
+  draining into the channels, which take every entry and drop it (a dropped build tuple counts in ``events.dropped``). The
   engines finish only what the stop rules of the interface specification
   require, result queues are flushed, and all per-batch state is cleared.
 
@@ -57,6 +57,55 @@ room for it counting every beat in the pipeline, so the hash has no path to
 Open batches are counted from the first accepted beat of a batch until
 ``batch_closed`` from the collector. A beat that would open a seventeenth is
 held. Beats with no tuple and no ``tlast`` are taken and dropped.
+
+Probe predicate
+---------------
+
+The predicate is one stage behind the ingress. It compares ``payload[31:0]``
+of every valid lane with ``job.pred_lo`` and ``job.pred_hi`` and clears the
+valid bit of a lane outside the bounds. It acts only with
+``job.predicate_en`` set and ``ctrl.phase`` equal to ``PhaseProbe``, so build
+tuples always pass.
+
+- A beat whose lanes are all rejected still goes on, because its ``last`` may
+  close a batch. The router writes nothing for its lanes.
+- The number of rejected lanes of each taken beat leaves in a register
+  (``filtered``, 0 to 4) and control adds it to ``FILTERED``.
+- The beat is registered in a skid buffer, so ``in_ready`` is a flop output.
+  The unit is empty when no beat is presented at its output.
+
+Bloom prefilter
+---------------
+
+The filter has 16 banks of 1024 x 64 bits, each a one-port RAM behind
+``avh_ram_1p``. Hash bits ``[35:32]`` select the bank, ``[45:36]`` the word
+and three 6-bit fields from bit 46 the bits within the word. With
+``job.bloom_en`` set, every valid lane is a fill in the build phase and a
+test in the probe phase. Otherwise the beat passes through the window without
+a lookup.
+
+- Each bank has an eight-entry request queue. A beat is taken only while
+  every bank has room for four requests and the window has a free slot (both
+  registered flags), so one beat can never overflow a queue.
+- Beats wait in an in-order window of 16 beats and leave when every lane has
+  its answer. A bank conflict delays only that bank's requests.
+- A fill reads its word and writes it back with its three bits set in the
+  next cycle, and no read can take the port in between. Every read therefore
+  sees all earlier fills of its word in the RAM itself, and no write data is
+  forwarded.
+- A test whose three bits are not all set marks its lane ``absent``. The
+  probe engine counts an absent probe and, in an anti join, writes its record
+  without a bucket read.
+- The unit has no stop input and never drops a beat. During a stop its window
+  drains into the router like the other queues.
+
+Control starts the clear with a one-cycle ``clear_start`` as it enters the
+clear state. The unit then writes zero to one word of every bank per cycle,
+holds its input and pulses ``clear_done`` after the last word, 1024 cycles
+later. The unit requires ``clear_start`` only while it is empty, which holds
+in idle because every drain and stop waits for the unit to empty. An abort
+during the clear cannot cut it short, so the stop waits for it: the unit's
+``empty`` stays low until the clear has finished.
 
 Channel router
 --------------
@@ -152,6 +201,20 @@ Control
 
 Control holds the AXI4-Lite subordinate, the register file, the job
 descriptor, the state machine, error capture and the job counters. A drain
-completes when the ingress, the router and every channel are idle, the
-collector is idle and no batch is open. A stop completes when the ingress, the
-router and every channel are idle.
+completes when the ingress, the predicate, the Bloom unit, the router and
+every channel are idle, the collector is idle and no batch is open. A stop
+completes when the ingress, the predicate, the Bloom unit, the router and
+every channel are idle.
+
+The clear state lasts from ``bloom_clear_start`` to ``bloom_clear_done`` of
+the Bloom unit. A ``clear_done`` that arrives after an abort is ignored.
+``filter_valid`` is cleared by ``start_build`` and by every descriptor write
+that changes the table (``JOB``, ``EPOCH`` and the per-channel bases and
+limits). Only the drain from a build with ``bloom_en`` into the probe phase
+sets it, so a stopped build leaves it clear.
+
+In a build without the predicate or the Bloom unit, the top connects its
+input straight to its output and ties its ``empty`` high and its
+``filtered`` or ``clear_done`` low. The register file keeps ``bloom_en`` at
+zero without the Bloom unit, and ``predicate_en`` and the bounds at zero
+without the predicate, so control never enters the clear state there.

@@ -7,6 +7,9 @@ common/avh_ram_1p.sv
 common/avh_ram_1r1w.sv
 avh_hash_mix.sv
 avh_ingress.sv
+avh_predicate.sv
+avh_bloom_bank.sv
+avh_bloom.sv
 avh_router_fifo.sv
 avh_router.sv
 avh_build_pending.sv

@@ -26,12 +26,10 @@ module avh_bloom
   // Beats wait here until all their lanes are answered
   localparam int unsigned WindowDepth = 16;
   localparam int unsigned QueueDepth = 8;
-  localparam int unsigned Banks = 16;
-  localparam int unsigned WordAddrW = 10;
   localparam int unsigned SlotIndexW = $clog2(WindowDepth);
   localparam int unsigned LaneW = $clog2(Lanes);
   localparam int unsigned WindowCountW = $clog2(WindowDepth + 1);
-  localparam logic [WordAddrW-1:0] LastWord = '1;
+  localparam logic [BloomWordW-1:0] LastWord = '1;
 
   // Window pointers wrap at the power of two
   if ((1 << SlotIndexW) != WindowDepth) begin : g_window_check
@@ -55,7 +53,7 @@ module avh_bloom
   // STATE
   logic live_q;  // low in the first cycle after reset
   logic clear_active_q;
-  logic [WordAddrW-1:0] clear_addr_q;
+  logic [BloomWordW-1:0] clear_addr_q;
   logic clear_done_q;
   logic [SlotIndexW-1:0] head_q;
   logic [SlotIndexW-1:0] tail_q;
@@ -71,7 +69,7 @@ module avh_bloom
   logic take;
   logic [Lanes-1:0] lane_request;  // lane of the offered beat needs its bank
   logic [Lanes-1:0] lane_lookup;
-  logic [Banks-1:0] bank_room;
+  logic [BloomBanks-1:0] bank_room;
   logic hold_reads;
 
   assign fill_mode  = enable && (ctrl.phase == PhaseBuild);
@@ -90,11 +88,11 @@ module avh_bloom
 
   // BANKS
   logic [     Lanes-1:0][HashW-1:0] lane_hash;
-  logic [     Banks-1:0]            ans_valid;
-  logic [SlotIndexW-1:0]            ans_slot   [Banks];
-  logic [     LaneW-1:0]            ans_lane   [Banks];
-  logic [     Banks-1:0]            ans_absent;
-  logic [     Banks-1:0]            bank_idle;
+  logic [BloomBanks-1:0]            ans_valid;
+  logic [SlotIndexW-1:0]            ans_slot   [BloomBanks];
+  logic [     LaneW-1:0]            ans_lane   [BloomBanks];
+  logic [BloomBanks-1:0]            ans_absent;
+  logic [BloomBanks-1:0]            bank_idle;
 
   always_comb begin
     for (int unsigned i = 0; i < Lanes; i++) begin
@@ -102,7 +100,7 @@ module avh_bloom
     end
   end
 
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
+  for (genvar b = 0; b < BloomBanks; b++) begin : g_bank
     avh_bloom_bank #(
         .BankIndex (b),
         .Slots     (WindowDepth),
@@ -137,9 +135,9 @@ module avh_bloom
     for (genvar i = 0; i < Lanes; i++) begin : g_answer_lane
       localparam logic [SlotIndexW-1:0] SlotIndex = SlotIndexW'(s);
       localparam logic [LaneW-1:0] LaneIndex = LaneW'(i);
-      logic [Banks-1:0] bank_hit;
+      logic [BloomBanks-1:0] bank_hit;
 
-      for (genvar b = 0; b < Banks; b++) begin : g_answer_bank
+      for (genvar b = 0; b < BloomBanks; b++) begin : g_answer_bank
         assign bank_hit[b] = ans_valid[b] && (ans_slot[b] == SlotIndex) && (ans_lane[b] == LaneIndex);
       end
 
@@ -295,7 +293,7 @@ module avh_bloom
       (WindowCountW'(age) >= count_q) |-> pending_q[s] == '0);
   end
 
-  for (genvar b = 0; b < Banks; b++) begin : g_bank_props
+  for (genvar b = 0; b < BloomBanks; b++) begin : g_bank_props
     a_answer_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
       ans_valid[b] |-> pending_q[ans_slot[b]][ans_lane[b]]);

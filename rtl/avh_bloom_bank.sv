@@ -6,8 +6,7 @@ module avh_bloom_bank
     parameter  int unsigned Slots      = 16,             // beats in the window
     parameter  int unsigned QueueDepth = 8,
     localparam int unsigned SlotIndexW = $clog2(Slots),
-    localparam int unsigned LaneW      = $clog2(Lanes),
-    localparam int unsigned WordAddrW  = 10
+    localparam int unsigned LaneW      = $clog2(Lanes)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,9 +18,9 @@ module avh_bloom_bank
     input  logic [SlotIndexW-1:0]            req_slot,
     output logic                             room,       // space for four requests
 
-    input logic                 hold,       // issue no read
-    input logic                 clear,      // write zero at clear_addr
-    input logic [WordAddrW-1:0] clear_addr,
+    input logic                  hold,       // issue no read
+    input logic                  clear,      // write zero at clear_addr
+    input logic [BloomWordW-1:0] clear_addr,
 
     output logic                  ans_valid,
     output logic [SlotIndexW-1:0] ans_slot,
@@ -31,31 +30,24 @@ module avh_bloom_bank
     output logic idle
 );
 
-  // HASH FIELDS
-  localparam int unsigned BankSelLsb = 32;
-  localparam int unsigned BankSelW = 4;
-  localparam int unsigned WordLsb = 36;
-  localparam int unsigned BitPosLsb = 46;
-  localparam int unsigned BitPosW = 6;
-  localparam int unsigned KeyBits = 3;
-  localparam int unsigned Words = 1 << WordAddrW;
-  localparam int unsigned WordW = 1 << BitPosW;
+  localparam int unsigned Words = 1 << BloomWordW;
+  localparam int unsigned WordW = 1 << BloomBitW;
 
   localparam int unsigned PtrW = $clog2(QueueDepth);
   localparam int unsigned FillW = $clog2(QueueDepth + 1);
   localparam logic [FillW-1:0] RoomLimit = FillW'(QueueDepth - Lanes);
-  localparam logic [BankSelW-1:0] BankId = BankSelW'(BankIndex);
+  localparam logic [BloomBankW-1:0] BankId = BloomBankW'(BankIndex);
 
   if (QueueDepth < Lanes || (1 << PtrW) != QueueDepth) begin : g_depth_check
     $error("avh_bloom_bank: QueueDepth must be a power of two of at least four");
   end
 
   typedef struct packed {
-    logic                            fill;
-    logic [SlotIndexW-1:0]           slot;
-    logic [LaneW-1:0]                lane;
-    logic [WordAddrW-1:0]            word;
-    logic [KeyBits-1:0][BitPosW-1:0] bit_pos;
+    logic                                   fill;
+    logic [SlotIndexW-1:0]                  slot;
+    logic [LaneW-1:0]                       lane;
+    logic [BloomWordW-1:0]                  word;
+    logic [BloomKeyBits-1:0][BloomBitW-1:0] bit_pos;
   } request_t;
 
   // LANE STEERING
@@ -69,16 +61,16 @@ module avh_bloom_bank
     hit_count = '0;
     rank_next = '0;
     for (int unsigned i = 0; i < Lanes; i++) begin
-      hit[i]          = req_valid[i] && (req_hash[i][BankSelLsb+:BankSelW] == BankId);
+      hit[i]          = req_valid[i] && (req_hash[i][BloomBankLsb+:BloomBankW] == BankId);
       rank[i]         = rank_next;
       rank_next       = rank_next + PtrW'(hit[i]);
       hit_count       = hit_count + FillW'(hit[i]);
       request[i].fill = req_fill;
       request[i].slot = req_slot;
       request[i].lane = LaneW'(i);
-      request[i].word = req_hash[i][WordLsb+:WordAddrW];
-      for (int unsigned k = 0; k < KeyBits; k++) begin
-        request[i].bit_pos[k] = req_hash[i][BitPosLsb+k*BitPosW+:BitPosW];
+      request[i].word = req_hash[i][BloomWordLsb+:BloomWordW];
+      for (int unsigned k = 0; k < BloomKeyBits; k++) begin
+        request[i].bit_pos[k] = req_hash[i][BloomBitLsb+k*BloomBitW+:BloomBitW];
       end
     end
   end
@@ -132,16 +124,16 @@ module avh_bloom_bank
   // A fill writes its word in the cycle right after its read, and no read can
   // take the port in between. Every read therefore sees all earlier fills of
   // its word in the RAM itself, and no pending write needs forwarding.
-  logic                     resp_valid_q;
-  request_t                 resp_q;
-  logic                     write_due;
-  logic                     issue;
-  logic                     ram_en;
-  logic                     ram_we;
-  logic     [WordAddrW-1:0] ram_addr;
-  logic     [    WordW-1:0] ram_wdata;
-  logic     [    WordW-1:0] ram_rdata;
-  logic     [    WordW-1:0] key_mask;
+  logic                      resp_valid_q;
+  request_t                  resp_q;
+  logic                      write_due;
+  logic                      issue;
+  logic                      ram_en;
+  logic                      ram_we;
+  logic     [BloomWordW-1:0] ram_addr;
+  logic     [     WordW-1:0] ram_wdata;
+  logic     [     WordW-1:0] ram_rdata;
+  logic     [     WordW-1:0] key_mask;
 
   assign write_due = resp_valid_q && resp_q.fill;
   assign issue     = !hold && !clear && !write_due && (count_q != '0);
@@ -149,7 +141,7 @@ module avh_bloom_bank
 
   always_comb begin
     key_mask = '0;
-    for (int unsigned k = 0; k < KeyBits; k++) begin
+    for (int unsigned k = 0; k < BloomKeyBits; k++) begin
       key_mask[resp_q.bit_pos[k]] = 1'b1;
     end
   end

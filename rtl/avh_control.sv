@@ -17,19 +17,24 @@ module avh_control
     output avh_job_t      job,
     output avh_chan_cfg_t chan_cfg[Cfg.channels],
 
-    input logic                              ingress_mid_batch,
-    input logic        [             TagW:0] ingress_open_batches,
-    input logic                              ingress_empty,
-    input logic        [$clog2(Lanes+1)-1:0] ingress_accepted,
-    input logic        [$clog2(Lanes+1)-1:0] ingress_stream_errors,
-    input logic                              router_empty,
-    input logic                              chan_idle            [Cfg.channels],
-    input logic        [       AxiAddrW-1:0] chan_bump            [Cfg.channels],
-    input avh_events_t                       chan_events          [Cfg.channels],
-    input avh_err_t                          chan_err             [Cfg.channels],
-    input logic                              collector_idle,
-    input logic                              batch_closed,
-    input logic        [$clog2(Lanes+1)-1:0] records_emitted
+    input  logic                         ingress_mid_batch,
+    input  logic        [        TagW:0] ingress_open_batches,
+    input  logic                         ingress_empty,
+    input  logic        [LaneCountW-1:0] ingress_accepted,
+    input  logic        [LaneCountW-1:0] ingress_stream_errors,
+    input  logic        [LaneCountW-1:0] predicate_filtered,
+    input  logic                         predicate_empty,
+    output logic                         bloom_clear_start,
+    input  logic                         bloom_clear_done,
+    input  logic                         bloom_empty,
+    input  logic                         router_empty,
+    input  logic                         chan_idle            [Cfg.channels],
+    input  logic        [  AxiAddrW-1:0] chan_bump            [Cfg.channels],
+    input  avh_events_t                  chan_events          [Cfg.channels],
+    input  avh_err_t                     chan_err             [Cfg.channels],
+    input  logic                         collector_idle,
+    input  logic                         batch_closed,
+    input  logic        [LaneCountW-1:0] records_emitted
 );
 
   localparam int unsigned Channels = Cfg.channels;
@@ -40,11 +45,9 @@ module avh_control
   localparam int unsigned CheckCycles = 2;  // descriptor check pipeline depth
   localparam int unsigned BoundaryCycles = 4;  // boundary in force before mid_batch is trusted
   localparam int unsigned SettleCycles = 8;  // quiet samples in a row that end a drain or stop
-  localparam int unsigned BloomWords = 1024;  // words per Bloom bank, one cleared per cycle
   localparam int unsigned CheckCountW = $clog2(CheckCycles + 1);
   localparam int unsigned BoundaryCountW = $clog2(BoundaryCycles + 1);
   localparam int unsigned SettleCountW = $clog2(SettleCycles + 1);
-  localparam int unsigned ClearCountW = $clog2(BloomWords);
 
   // REGISTER FILE
   logic                         desc_open;
@@ -116,6 +119,8 @@ module avh_control
   // Every status input is registered once and reduced in a second stage.
   logic                mid_batch_q;
   logic                ingress_empty_q;
+  logic                predicate_empty_q;
+  logic                bloom_empty_q;
   logic                router_empty_q;
   logic                collector_idle_q;
   logic [Channels-1:0] chan_idle_q;
@@ -124,26 +129,31 @@ module avh_control
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mid_batch_q      <= 1'b0;
-      open_batches_q   <= '0;
-      ingress_empty_q  <= 1'b0;
-      router_empty_q   <= 1'b0;
-      collector_idle_q <= 1'b0;
-      chan_idle_q      <= '0;
-      stop_quiet_q     <= 1'b0;
-      drain_quiet_q    <= 1'b0;
+      mid_batch_q       <= 1'b0;
+      open_batches_q    <= '0;
+      ingress_empty_q   <= 1'b0;
+      predicate_empty_q <= 1'b0;
+      bloom_empty_q     <= 1'b0;
+      router_empty_q    <= 1'b0;
+      collector_idle_q  <= 1'b0;
+      chan_idle_q       <= '0;
+      stop_quiet_q      <= 1'b0;
+      drain_quiet_q     <= 1'b0;
     end else begin
-      mid_batch_q      <= ingress_mid_batch;
-      open_batches_q   <= ingress_open_batches;
-      ingress_empty_q  <= ingress_empty;
-      router_empty_q   <= router_empty;
-      collector_idle_q <= collector_idle;
+      mid_batch_q       <= ingress_mid_batch;
+      open_batches_q    <= ingress_open_batches;
+      ingress_empty_q   <= ingress_empty;
+      predicate_empty_q <= predicate_empty;
+      bloom_empty_q     <= bloom_empty;
+      router_empty_q    <= router_empty;
+      collector_idle_q  <= collector_idle;
       for (int unsigned c = 0; c < Channels; c++) begin
         chan_idle_q[c] <= chan_idle[c];
       end
-      stop_quiet_q <= ingress_empty_q && router_empty_q && &chan_idle_q;
-      drain_quiet_q <= ingress_empty_q && router_empty_q && &chan_idle_q
-                       && collector_idle_q && open_batches_q == '0;
+      stop_quiet_q <= ingress_empty_q && predicate_empty_q && bloom_empty_q && router_empty_q
+                      && &chan_idle_q;
+      drain_quiet_q <= ingress_empty_q && predicate_empty_q && bloom_empty_q && router_empty_q
+                       && &chan_idle_q && collector_idle_q && open_batches_q == '0;
     end
   end
 
@@ -332,24 +342,6 @@ module avh_control
       .err_count  (err_count_q)
   );
 
-  // BLOOM CLEAR
-  // The Bloom unit is not built yet. bloom_clear_done stands in for its done
-  // signal and ends the clear after one pass over the words of a bank.
-  logic [ClearCountW-1:0] clear_count_q;
-  logic                   bloom_clear_done;
-
-  assign bloom_clear_done = clear_count_q == ClearCountW'(BloomWords - 1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_count_q <= '0;
-    end else if (state_q == StClear) begin
-      clear_count_q <= clear_count_q + 1'b1;
-    end else begin
-      clear_count_q <= '0;
-    end
-  end
-
   // STATE MACHINE
   avh_state_e                      state_d;
   avh_phase_e                      phase_d;
@@ -464,20 +456,25 @@ module avh_control
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q          <= StIdle;
-      phase_q          <= PhaseNone;
-      drain_to_probe_q <= 1'b0;
-      holding_q        <= 1'b0;
-      boundary_age_q   <= '0;
-      settle_q         <= '0;
-      filter_valid_q   <= 1'b0;
-      ctrl             <= '0;
+      state_q           <= StIdle;
+      phase_q           <= PhaseNone;
+      drain_to_probe_q  <= 1'b0;
+      holding_q         <= 1'b0;
+      boundary_age_q    <= '0;
+      settle_q          <= '0;
+      filter_valid_q    <= 1'b0;
+      bloom_clear_start <= 1'b0;
+      ctrl              <= '0;
     end else begin
-      state_q          <= state_d;
-      phase_q          <= phase_d;
-      drain_to_probe_q <= drain_to_probe_d;
-      holding_q        <= holding_d;
-      ctrl             <= ctrl_d;
+      state_q           <= state_d;
+      phase_q           <= phase_d;
+      drain_to_probe_q  <= drain_to_probe_d;
+      holding_q         <= holding_d;
+      ctrl              <= ctrl_d;
+
+      // The Bloom unit is empty in idle, which its clear requires. An abort
+      // during the clear lets it run on, and the stop waits for it.
+      bloom_clear_start <= state_q == StIdle && state_d == StClear;
 
       if (state_q == StDrain && state_d == StDrain) begin
         if (boundary_age_q != BoundaryCountW'(BoundaryCycles)) begin
@@ -517,20 +514,21 @@ module avh_control
   avh_job_counters #(
       .Cfg(Cfg)
   ) u_counters (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear           (job_start),
-      .busy            (state_q != StIdle && state_q != StStopped),
-      .ingress_accepted(ingress_accepted),
-      .records_emitted (records_emitted),
-      .batch_closed    (batch_closed),
-      .chan_events     (chan_events),
-      .stream_errors   (ingress_stream_errors),
-      .counter_low     (counter_low),
-      .counter_high    (counter_high),
-      .counter_carry   (counter_carry),
-      .stream_count    (stream_count_q),
-      .stream_event    (stream_event)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (job_start),
+      .busy              (state_q != StIdle && state_q != StStopped),
+      .ingress_accepted  (ingress_accepted),
+      .predicate_filtered(predicate_filtered),
+      .records_emitted   (records_emitted),
+      .batch_closed      (batch_closed),
+      .chan_events       (chan_events),
+      .stream_errors     (ingress_stream_errors),
+      .counter_low       (counter_low),
+      .counter_high      (counter_high),
+      .counter_carry     (counter_carry),
+      .stream_count      (stream_count_q),
+      .stream_event      (stream_event)
   );
 
   // ASSERTIONS
@@ -598,6 +596,19 @@ module avh_control
 
   a_clear_bloom_only :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == StClear |-> job.bloom_en);
+
+  a_clear_start_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bloom_clear_start |-> state_q == StClear && $past(
+      state_q
+  ) == StIdle);
+
+  a_clear_start_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) bloom_clear_start |-> bloom_empty);
+
+  a_clear_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bloom_clear_done |-> state_q inside {StClear, StStopping});
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -53,7 +53,7 @@ module avh_csr
   localparam int unsigned WordLsb = $clog2(LiteStrbW);
 
   // Counter and channel windows
-  localparam int unsigned CounterStrideLsb = 3;  // LO and HI words of each counter
+  localparam int unsigned CounterStrideLsb = $clog2(RegCounterStride);
   localparam int unsigned CounterSelW = $clog2(NumJobCounters);
   localparam int unsigned CounterSlots = 1 << CounterSelW;
   localparam int unsigned ChanStrideLsb = $clog2(RegChannelStride);
@@ -63,37 +63,9 @@ module avh_csr
   localparam int unsigned JobIndexW = 4;
   localparam int unsigned JobWords = 1 << JobIndexW;
   localparam logic [LiteAddrW-1:0] JobEnd = LiteAddrW'(JobWords * LiteStrbW);
-  localparam logic [LiteAddrW-1:0] CounterEnd = LiteAddrW'(RegCounterBase + 8 * NumJobCounters);
+  localparam logic [LiteAddrW-1:0] CounterEnd =
+      LiteAddrW'(RegCounterBase + RegCounterStride * NumJobCounters);
   localparam logic [LiteAddrW-1:0] ChanEnd = LiteAddrW'(RegChannelBase + RegChannelStride * Channels);
-
-  // Per-channel word numbers
-  localparam int unsigned ChanTableBaseLo = 0;
-  localparam int unsigned ChanTableBaseHi = 1;
-  localparam int unsigned ChanOvfBaseLo = 2;
-  localparam int unsigned ChanOvfBaseHi = 3;
-  localparam int unsigned ChanOvfLimitLo = 4;
-  localparam int unsigned ChanOvfLimitHi = 5;
-  localparam int unsigned ChanBumpLo = 6;
-  localparam int unsigned ChanBumpHi = 7;
-
-  // Field positions
-  localparam int unsigned CapChannelsLsb = 0;
-  localparam int unsigned CapEntriesLsb = 8;
-  localparam int unsigned CapBloomBit = 16;
-  localparam int unsigned CapPredicateBit = 17;
-  localparam int unsigned CapFieldW = 8;
-  localparam int unsigned StatusStateLsb = 0;
-  localparam int unsigned StatusFilterBit = 3;
-  localparam int unsigned StatusDrainBit = 4;
-  localparam int unsigned StatusOpenLsb = 8;
-  localparam int unsigned JobJoinLsb = 0;
-  localparam int unsigned JobBloomBit = 4;
-  localparam int unsigned JobPredicateBit = 5;
-  localparam int unsigned JobLog2Lsb = 8;
-  localparam int unsigned ErrCodeLsb = 0;
-  localparam int unsigned ErrChannelLsb = 8;
-  localparam int unsigned ErrPhaseLsb = 16;
-  localparam int unsigned ErrValidBit = 31;
 
   typedef enum logic [1:0] {
     WrCollect,

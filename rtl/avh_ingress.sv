@@ -44,7 +44,6 @@ module avh_ingress
   localparam logic [PtrW-1:0] LastPtr = PtrW'(QueueDepth - 1);
   localparam logic [HeldW-1:0] FullCount = HeldW'(QueueDepth);
   localparam logic [TagW:0] MaxOpen = (TagW + 1)'(NumTags);
-  localparam int unsigned LaneCountW = 3;
 
   typedef struct packed {
     logic                valid;

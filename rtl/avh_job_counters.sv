@@ -7,13 +7,14 @@ module avh_job_counters
     input logic clk,
     input logic rst_n,
 
-    input logic                              clear,
-    input logic                              busy,
-    input logic        [$clog2(Lanes+1)-1:0] ingress_accepted,
-    input logic        [$clog2(Lanes+1)-1:0] records_emitted,
-    input logic                              batch_closed,
-    input avh_events_t                       chan_events     [Cfg.channels],
-    input logic        [$clog2(Lanes+1)-1:0] stream_errors,
+    input logic                         clear,
+    input logic                         busy,
+    input logic        [LaneCountW-1:0] ingress_accepted,
+    input logic        [LaneCountW-1:0] predicate_filtered,
+    input logic        [LaneCountW-1:0] records_emitted,
+    input logic                         batch_closed,
+    input avh_events_t                  chan_events       [Cfg.channels],
+    input logic        [LaneCountW-1:0] stream_errors,
 
     output logic [JobCounterW/2-1:0] counter_low  [NumJobCounters],
     output logic [JobCounterW/2-1:0] counter_high [NumJobCounters],
@@ -24,7 +25,6 @@ module avh_job_counters
 
   localparam int unsigned Channels = Cfg.channels;
   localparam int unsigned HalfW = JobCounterW / 2;
-  localparam int unsigned LaneCountW = $clog2(Lanes + 1);
   localparam int unsigned GroupSize = 4;
   localparam int unsigned Groups = (Channels + GroupSize - 1) / GroupSize;
   localparam int unsigned GroupSumW = EventW + unsigned'($clog2(GroupSize));
@@ -46,6 +46,7 @@ module avh_job_counters
   // INPUT REGISTERS
   event_kinds_t                  events_q   [Channels];
   logic         [LaneCountW-1:0] accepted_q;
+  logic         [LaneCountW-1:0] filtered_q;
   logic         [LaneCountW-1:0] emitted_q;
   logic                          batch_q;
   logic                          busy_q;
@@ -56,6 +57,7 @@ module avh_job_counters
         events_q[c] <= '0;
       end
       accepted_q <= '0;
+      filtered_q <= '0;
       emitted_q  <= '0;
       batch_q    <= 1'b0;
       busy_q     <= 1'b0;
@@ -64,6 +66,7 @@ module avh_job_counters
         events_q[c] <= event_kinds_t'(chan_events[c]);
       end
       accepted_q <= ingress_accepted;
+      filtered_q <= predicate_filtered;
       emitted_q  <= records_emitted;
       batch_q    <= batch_closed;
       busy_q     <= busy;
@@ -115,8 +118,7 @@ module avh_job_counters
 
   always_comb begin
     increment[CntAccepted]    = IncW'(accepted_q);
-    // No predicate unit is built yet, so nothing is ever filtered
-    increment[CntFiltered]    = '0;
+    increment[CntFiltered]    = IncW'(filtered_q);
     increment[CntInserted]    = total_q[EvInserted];
     increment[CntDropped]     = total_q[EvDropped];
     increment[CntUncertain]   = total_q[EvUncertain];

@@ -15,33 +15,33 @@ package avh_pkg;
   // A result queue of 30 entries stays under the 4,096-bit limit for flop
   // arrays, so it needs no macro.
   localparam avh_cfg_t AvhCfgDefault = '{
-    channels: 16,
-    entries: 64,
-    slots: 128,
-    router_depth: 16,
-    result_depth: 30,
-    bloom: 1'b0,  // Bloom unit not built yet, see the known issues
-    predicate: 1'b0
+      channels: 16,
+      entries: 64,
+      slots: 128,
+      router_depth: 16,
+      result_depth: 30,
+      bloom: 1'b1,
+      predicate: 1'b1
   };
 
   localparam avh_cfg_t AvhCfgReduced = '{
-    channels: 16,
-    entries: 64,
-    slots: 128,
-    router_depth: 16,
-    result_depth: 30,
-    bloom: 1'b0,
-    predicate: 1'b0
+      channels: 16,
+      entries: 64,
+      slots: 128,
+      router_depth: 16,
+      result_depth: 30,
+      bloom: 1'b0,
+      predicate: 1'b0
   };
 
   localparam avh_cfg_t AvhCfgFormal = '{
-    channels: 2,
-    entries: 4,
-    slots: 8,
-    router_depth: 8,
-    result_depth: 8,
-    bloom: 1'b0,
-    predicate: 1'b0
+      channels: 2,
+      entries: 4,
+      slots: 8,
+      router_depth: 8,
+      result_depth: 8,
+      bloom: 1'b0,
+      predicate: 1'b0
   };
 
   // FIXED WIDTHS
@@ -50,6 +50,7 @@ package avh_pkg;
   localparam int unsigned TupleW = KeyW + PayloadW;
   localparam int unsigned HashW = 64;
   localparam int unsigned Lanes = 4;
+  localparam int unsigned LaneCountW = $clog2(Lanes + 1);  // tuples of one beat, 0 to 4
   localparam int unsigned StreamW = Lanes * TupleW;
   localparam int unsigned StreamKeepW = StreamW / 8;
   localparam int unsigned LaneKeepW = TupleW / 8;
@@ -70,6 +71,17 @@ package avh_pkg;
   localparam int unsigned EventW = 8;  // per-cycle counter increments
   localparam int unsigned JobCounterW = 48;
   localparam int unsigned NumJobCounters = 13;
+  localparam int unsigned PredBoundW = 32;  // predicate bounds and compared payload bits
+
+  // BLOOM HASH FIELDS
+  localparam int unsigned BloomBankLsb = 32;
+  localparam int unsigned BloomBankW = 4;
+  localparam int unsigned BloomBanks = 1 << BloomBankW;
+  localparam int unsigned BloomWordLsb = 36;
+  localparam int unsigned BloomWordW = 10;  // word address within a bank
+  localparam int unsigned BloomBitLsb = 46;
+  localparam int unsigned BloomBitW = 6;  // bit position within a 64-bit word
+  localparam int unsigned BloomKeyBits = 3;
 
   // AXI4 MEMORY PORTS
   localparam int unsigned AxiAddrW = 34;
@@ -201,13 +213,13 @@ package avh_pkg;
 
   // Held stable by control for the whole job
   typedef struct packed {
-    avh_join_e                join_type;
-    logic                     bloom_en;
-    logic                     predicate_en;
-    logic [Log2BucketsW-1:0]  log2_buckets;
-    logic [EpochW-1:0]        epoch;
-    logic [31:0]              pred_lo;
-    logic [31:0]              pred_hi;
+    avh_join_e               join_type;
+    logic                    bloom_en;
+    logic                    predicate_en;
+    logic [Log2BucketsW-1:0] log2_buckets;
+    logic [EpochW-1:0]       epoch;
+    logic [PredBoundW-1:0]   pred_lo;
+    logic [PredBoundW-1:0]   pred_hi;
   } avh_job_t;
 
   typedef struct packed {
@@ -257,7 +269,7 @@ package avh_pkg;
   // INTERNAL STREAMS
   typedef struct packed {
     logic                valid;
-    logic                absent;  // Bloom filter: key not in the build relation
+    logic                absent;   // Bloom filter: key not in the build relation
     logic [PayloadW-1:0] payload;
     logic [KeyW-1:0]     key;
     logic [HashW-1:0]    hash;
@@ -306,9 +318,9 @@ package avh_pkg;
 
   // BUCKET RAM PORT (one port per 256-bit half)
   typedef struct packed {
-    logic              en;
-    logic              we;
-    logic [EntryW-1:0] addr;
+    logic                en;
+    logic                we;
+    logic [EntryW-1:0]   addr;
     logic [AxiDataW-1:0] wdata;
   } avh_bram_req_t;
 
@@ -369,8 +381,38 @@ package avh_pkg;
   localparam logic [LiteAddrW-1:0] RegConfigErr = 12'h038;
   localparam logic [LiteAddrW-1:0] RegStreamErrors = 12'h03C;
   localparam logic [LiteAddrW-1:0] RegCounterBase = 12'h100;
+  localparam int unsigned RegCounterStride = 8;  // COUNTER_LO and COUNTER_HI
   localparam logic [LiteAddrW-1:0] RegChannelBase = 12'h400;
   localparam int unsigned RegChannelStride = 32'h20;
+
+  // Word numbers within a channel's register block
+  localparam int unsigned ChanTableBaseLo = 0;
+  localparam int unsigned ChanTableBaseHi = 1;
+  localparam int unsigned ChanOvfBaseLo = 2;
+  localparam int unsigned ChanOvfBaseHi = 3;
+  localparam int unsigned ChanOvfLimitLo = 4;
+  localparam int unsigned ChanOvfLimitHi = 5;
+  localparam int unsigned ChanBumpLo = 6;
+  localparam int unsigned ChanBumpHi = 7;
+
+  // Register fields
+  localparam int unsigned CapChannelsLsb = 0;
+  localparam int unsigned CapEntriesLsb = 8;
+  localparam int unsigned CapFieldW = 8;
+  localparam int unsigned CapBloomBit = 16;
+  localparam int unsigned CapPredicateBit = 17;
+  localparam int unsigned StatusStateLsb = 0;
+  localparam int unsigned StatusFilterBit = 3;
+  localparam int unsigned StatusDrainBit = 4;
+  localparam int unsigned StatusOpenLsb = 8;
+  localparam int unsigned JobJoinLsb = 0;
+  localparam int unsigned JobBloomBit = 4;
+  localparam int unsigned JobPredicateBit = 5;
+  localparam int unsigned JobLog2Lsb = 8;
+  localparam int unsigned ErrCodeLsb = 0;
+  localparam int unsigned ErrChannelLsb = 8;
+  localparam int unsigned ErrPhaseLsb = 16;
+  localparam int unsigned ErrValidBit = 31;
 
   localparam int unsigned CtrlStartBuild = 0;
   localparam int unsigned CtrlStartProbe = 1;

@@ -2,16 +2,14 @@
 module avh_predicate
   import avh_pkg::*;
 #(
-    parameter avh_cfg_t Cfg = AvhCfgDefault,
-    localparam int unsigned BoundW = 32,
-    localparam int unsigned LaneCountW = 3
+    parameter avh_cfg_t Cfg = AvhCfgDefault
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic              enable,
-    input logic [BoundW-1:0] lo,
-    input logic [BoundW-1:0] hi,
+    input logic                  enable,
+    input logic [PredBoundW-1:0] lo,
+    input logic [PredBoundW-1:0] hi,
 
     input  logic      in_valid,
     input  avh_beat_t in_beat,
@@ -50,8 +48,8 @@ module avh_predicate
     kept_beat      = in_beat;
     rejected_count = '0;
     for (int unsigned i = 0; i < Lanes; i++) begin
-      logic [BoundW-1:0] value;
-      value = in_beat.lane[i].payload[BoundW-1:0];
+      logic [PredBoundW-1:0] value;
+      value = in_beat.lane[i].payload[PredBoundW-1:0];
       rejected[i] = enable && in_beat.lane[i].valid && !((lo <= value) && (value <= hi));
       kept_valid[i] = in_beat.lane[i].valid && !rejected[i];
       kept_beat.lane[i].valid = kept_valid[i];

@@ -28,8 +28,7 @@ module tb_control;
   localparam int unsigned Units = 2;
   localparam int unsigned UnitA = 0;
   localparam int unsigned UnitB = 1;
-  localparam int unsigned LaneCountW = $clog2(Lanes + 1);
-  localparam int unsigned ClearCycles = 1024;
+  localparam int unsigned ClearCycles = 1024;  // one pass over the words of a Bloom bank
   localparam longint unsigned WatchdogCycles = 3_000_000;
 
   // Register fields as the interface specification gives them
@@ -66,34 +65,41 @@ module tb_control;
   // DEVICES UNDER TEST
   lite_bus bus_a (.clk(clk));
   lite_bus bus_b (.clk(clk));
-  virtual lite_bus                  vbus             [Units];
-  lite_manager                      manager          [Units];
-  logic                             irq              [Units];
+  virtual lite_bus                  vbus                [Units];
+  lite_manager                      manager             [Units];
+  logic                             irq                 [Units];
 
   avh_ctrl_t                        ctrl_a;
   avh_job_t                         job_a;
-  avh_chan_cfg_t                    chan_cfg_a       [ChanA];
+  avh_chan_cfg_t                    chan_cfg_a          [ChanA];
   logic                             mid_batch_a;
   logic            [        TagW:0] open_batches_a;
   logic                             ingress_empty_a;
   logic            [LaneCountW-1:0] accepted_a;
   logic            [LaneCountW-1:0] stream_errors_a;
+  logic            [LaneCountW-1:0] filtered_a;
+  logic                             predicate_empty_a;
+  logic                             bloom_clear_start_a;
+  logic                             bloom_clear_done_a;
+  logic                             bloom_empty_a;
+  logic                             bloom_window_busy_a;
   logic                             router_empty_a;
-  logic                             chan_idle_a      [ChanA];
-  logic            [  AxiAddrW-1:0] chan_bump_a      [ChanA];
-  avh_events_t                      chan_events_a    [ChanA];
-  avh_err_t                         chan_err_a       [ChanA];
+  logic                             chan_idle_a         [ChanA];
+  logic            [  AxiAddrW-1:0] chan_bump_a         [ChanA];
+  avh_events_t                      chan_events_a       [ChanA];
+  avh_err_t                         chan_err_a          [ChanA];
   logic                             collector_idle_a;
   logic                             batch_closed_a;
   logic            [LaneCountW-1:0] emitted_a;
 
   avh_ctrl_t                        ctrl_b;
   avh_job_t                         job_b;
-  avh_chan_cfg_t                    chan_cfg_b       [ChanB];
-  logic                             chan_idle_b      [ChanB];
-  logic            [  AxiAddrW-1:0] chan_bump_b      [ChanB];
-  avh_events_t                      chan_events_b    [ChanB];
-  avh_err_t                         chan_err_b       [ChanB];
+  avh_chan_cfg_t                    chan_cfg_b          [ChanB];
+  logic                             chan_idle_b         [ChanB];
+  logic            [  AxiAddrW-1:0] chan_bump_b         [ChanB];
+  avh_events_t                      chan_events_b       [ChanB];
+  avh_err_t                         chan_err_b          [ChanB];
+  logic                             bloom_clear_start_b;
 
   avh_control #(
       .Cfg(CfgA)
@@ -111,6 +117,11 @@ module tb_control;
       .ingress_empty        (ingress_empty_a),
       .ingress_accepted     (accepted_a),
       .ingress_stream_errors(stream_errors_a),
+      .predicate_filtered   (filtered_a),
+      .predicate_empty      (predicate_empty_a),
+      .bloom_clear_start    (bloom_clear_start_a),
+      .bloom_clear_done     (bloom_clear_done_a),
+      .bloom_empty          (bloom_empty_a),
       .router_empty         (router_empty_a),
       .chan_idle            (chan_idle_a),
       .chan_bump            (chan_bump_a),
@@ -137,6 +148,11 @@ module tb_control;
       .ingress_empty        (1'b1),
       .ingress_accepted     ('0),
       .ingress_stream_errors('0),
+      .predicate_filtered   ('0),
+      .predicate_empty      (1'b1),
+      .bloom_clear_start    (bloom_clear_start_b),
+      .bloom_clear_done     (1'b0),
+      .bloom_empty          (1'b1),
       .router_empty         (1'b1),
       .chan_idle            (chan_idle_b),
       .chan_bump            (chan_bump_b),
@@ -153,6 +169,28 @@ module tb_control;
     assign chan_events_b[c] = '0;
     assign chan_err_b[c] = '0;
   end
+
+  // BLOOM CLEAR MODEL
+  // The filter clears one word of every bank per cycle and reports done in
+  // the cycle after the last word. It is not empty while it clears.
+  int unsigned clear_left = 0;
+  int unsigned clear_starts = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_left <= 0;
+      bloom_clear_done_a <= 1'b0;
+    end else begin
+      bloom_clear_done_a <= clear_left == 1;
+      if (bloom_clear_start_a) begin
+        clear_left <= ClearCycles;
+      end else if (clear_left != 0) begin
+        clear_left <= clear_left - 1;
+      end
+    end
+  end
+
+  assign bloom_empty_a = clear_left == 0 && !bloom_window_busy_a;
 
   // CHECKS
   string test_name = "reset";
@@ -182,6 +220,14 @@ module tb_control;
   longint unsigned busy_model = 0;
 
   always @(negedge clk) begin
+    if (rst_n && bloom_clear_start_a) begin
+      clear_starts++;
+      if (!bloom_empty_a) fail("Bloom clear started while the filter is not empty");
+      if (!ctrl_a.phase_start || ctrl_a.accept) fail("Bloom clear start outside a build start");
+    end
+    if (rst_n && bloom_clear_start_b) fail("Bloom clear start in a build without the filter");
+    if (rst_n && ctrl_a.discard && clear_left != 0) fail("stop completed during the Bloom clear");
+    if (rst_n && ctrl_a.accept && clear_left != 0) fail("input accepted during the Bloom clear");
     if (rst_n && ctrl_a.phase_start) begin
       phase_starts++;
       last_start_phase = ctrl_a.phase;
@@ -282,6 +328,8 @@ module tb_control;
     mid_batch_a = 1'b0;
     open_batches_a = '0;
     ingress_empty_a = 1'b1;
+    predicate_empty_a = 1'b1;
+    bloom_window_busy_a = 1'b0;
     router_empty_a = 1'b1;
     collector_idle_a = 1'b1;
     for (int c = 0; c < ChanA; c++) chan_idle_a[c] = 1'b1;
@@ -291,6 +339,7 @@ module tb_control;
     set_quiet();
     accepted_a = '0;
     stream_errors_a = '0;
+    filtered_a = '0;
     batch_closed_a = 1'b0;
     emitted_a = '0;
     for (int c = 0; c < ChanA; c++) begin
@@ -300,13 +349,17 @@ module tb_control;
   endtask
 
   // Makes one status input non-idle: 0 ingress, 1 router, 2 a channel,
-  // 3 collector, 4 open batches
+  // 3 collector, 4 open batches, 5 predicate, 6 Bloom window
+  localparam int unsigned BusyKinds = 7;
+
   task automatic set_busy(input int unsigned kind, input int unsigned chan);
     unique case (kind)
       0: ingress_empty_a = 1'b0;
       1: router_empty_a = 1'b0;
       2: chan_idle_a[chan] = 1'b0;
       3: collector_idle_a = 1'b0;
+      5: predicate_empty_a = 1'b0;
+      6: bloom_window_busy_a = 1'b1;
       default: open_batches_a = (TagW + 1)'(1 + chan % 15);
     endcase
   endtask
@@ -369,7 +422,8 @@ module tb_control;
   endtask
 
   // Back to idle from any state, through a stop where needed. A drain may
-  // end on its own meanwhile, so the state is read again after each step.
+  // end on its own meanwhile, so the state is read again after each step. A
+  // stop that began during a Bloom clear waits for the clear.
   task automatic to_idle(input int unsigned unit);
     logic [31:0] status;
     int unsigned steps;
@@ -385,7 +439,7 @@ module tb_control;
         default: fail("illegal STATUS.state");
       endcase
       steps++;
-      if (steps > 20) fail($sformatf("no way back to idle, STATUS 0x%0h", status));
+      if (steps > 400) fail($sformatf("no way back to idle, STATUS 0x%0h", status));
     end
     lite_write(unit, RegIntStatus, 32'h1F);
   endtask
@@ -933,11 +987,11 @@ module tb_control;
     int unsigned starts;
     set_test("drain");
 
-    for (int round = 0; round < 12; round++) begin
+    for (int round = 0; round < 2 * BusyKinds; round++) begin
       int unsigned kind;
       int unsigned chan;
       bit to_probe;
-      kind = round % 5;
+      kind = round % BusyKinds;
       chan = $urandom_range(0, ChanA - 1);
       to_probe = round % 2 == 0;
       goto_state(to_probe ? StBuild : (($urandom_range(0, 1) != 0) ? StBuild : StProbe));
@@ -1030,11 +1084,13 @@ module tb_control;
   task automatic run_build_probe_finish(input bit bloom);
     desc_t d;
     longint unsigned start;
+    int unsigned starts;
     logic [31:0] status;
     to_idle(UnitA);
     d = good_desc(12, bloom);
     write_desc(UnitA, d, 1);
-    start = cycle;
+    start  = cycle;
+    starts = clear_starts;
     command(UnitA, CmdStartBuild);
     if (bloom) begin
       expect_state(UnitA, StClear, "Bloom clear");
@@ -1044,6 +1100,7 @@ module tb_control;
     end else begin
       expect_state(UnitA, StBuild, "build without clear");
     end
+    check_eq("Bloom clear starts", 64'(clear_starts - starts), 64'(bloom));
     command(UnitA, CmdProbe);
     wait_state(UnitA, StProbe, 10, "drain into probe");
     read_status(UnitA, status);
@@ -1121,7 +1178,7 @@ module tb_control;
     command(UnitA, CmdStartBuild);
     expect_filter(1'b0, "during a new build");
     command(UnitA, CmdAbort);
-    wait_state(UnitA, StStopped, 20, "abort in clear");
+    wait_state(UnitA, StStopped, 400, "abort in clear");
     expect_filter(1'b0, "after a build stop");
     command(UnitA, CmdResume);
 
@@ -1221,14 +1278,22 @@ module tb_control;
       tick(5);
       expect_error(code, first, phase, addr_first, count, "errors while stopping");
 
-      // Stop waits for the ingress, router and channels only
+      // Stop waits for the ingress, predicate, filter, router and channels only
       collector_idle_a = 1'b0;
       open_batches_a   = 7;
       ingress_empty_a  = 1'b0;
       tick(30);
       expect_state(UnitA, StStopping, "stop held by the ingress");
-      ingress_empty_a = 1'b1;
-      router_empty_a  = 1'b0;
+      ingress_empty_a   = 1'b1;
+      predicate_empty_a = 1'b0;
+      tick(30);
+      expect_state(UnitA, StStopping, "stop held by the predicate");
+      predicate_empty_a   = 1'b1;
+      bloom_window_busy_a = 1'b1;
+      tick(30);
+      expect_state(UnitA, StStopping, "stop held by the Bloom window");
+      bloom_window_busy_a = 1'b0;
+      router_empty_a      = 1'b0;
       tick(30);
       expect_state(UnitA, StStopping, "stop held by the router");
       router_empty_a = 1'b1;
@@ -1310,7 +1375,16 @@ module tb_control;
         fail("ctrl while stopping");
       expect_no_error("after an abort");
       set_quiet();
-      wait_state(UnitA, StStopped, 10, "abort completion");
+      if (states[s] == StClear) begin
+        // The filter has no abort, so the stop completes after its clear
+        if (clear_left == 0) fail("Bloom clear over before the abort test");
+        while (clear_left > 16) begin
+          expect_state(UnitA, StStopping, "abort during the Bloom clear");
+        end
+        wait_state(UnitA, StStopped, 40, "abort completion after the Bloom clear");
+      end else begin
+        wait_state(UnitA, StStopped, 10, "abort completion");
+      end
       expect_read(UnitA, RegIntStatus, 32'h1 << IntStopDone, "after an abort");
       command(UnitA, CmdResume);
       tick();
@@ -1338,9 +1412,11 @@ module tb_control;
       bit heavy;
       heavy = n % 64 != 0;
       accepted_a = LaneCountW'($urandom_range(0, 4));
+      filtered_a = LaneCountW'($urandom_range(0, 4));
       emitted_a = LaneCountW'($urandom_range(0, 4));
       batch_closed_a = $urandom_range(0, 1) != 0;
       expected[CntAccepted] += 48'(accepted_a);
+      expected[CntFiltered] += 48'(filtered_a);
       expected[CntEmitted] += 48'(emitted_a);
       expected[CntBatches] += 48'(batch_closed_a);
       for (int c = 0; c < ChanA; c++) begin
@@ -1396,7 +1472,7 @@ module tb_control;
     read_counter(UnitA, int'(CntBusyCycles), value);
     check_eq("BUSY_CYCLES", 64'(value), 64'(busy_model));
     read_counter(UnitA, int'(CntFiltered), value);
-    check_eq("FILTERED stays zero", 64'(value), 64'h0);
+    check_eq("FILTERED kept after finish", 64'(value), 64'(expected[CntFiltered]));
     read_counter(UnitA, int'(CntAccepted), value);
     check_eq("ACCEPTED kept after finish", 64'(value), 64'(expected[CntAccepted]));
 

@@ -1,4 +1,4 @@
-rtl/avh_pkg.sv
-rtl/common/avh_skid.sv
-rtl/avh_predicate.sv
-dv/unit/predicate/tb_predicate.sv
+../../../rtl/avh_pkg.sv
+../../../rtl/common/avh_skid.sv
+../../../rtl/avh_predicate.sv
+tb_predicate.sv

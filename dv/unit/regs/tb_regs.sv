@@ -45,7 +45,7 @@ module tb_regs;
       predicate: 1'b1
   };
   localparam int unsigned Channels = Cfg.channels;
-  localparam int unsigned LaneCountW = $clog2(Lanes + 1);
+  localparam int unsigned ClearCycles = 1024;  // one pass over the words of a Bloom bank
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -69,15 +69,19 @@ module tb_regs;
   logic                           irq;
   avh_ctrl_t                      ctrl;
   avh_job_t                       job;
-  avh_chan_cfg_t                  chan_cfg      [Channels];
+  avh_chan_cfg_t                  chan_cfg          [Channels];
   logic                           ingress_empty;
   logic          [        TagW:0] open_batches;
   logic          [LaneCountW-1:0] accepted;
   logic          [LaneCountW-1:0] stream_errors;
-  logic                           chan_idle     [Channels];
-  logic          [  AxiAddrW-1:0] chan_bump     [Channels];
-  avh_events_t                    chan_events   [Channels];
-  avh_err_t                       chan_err      [Channels];
+  logic          [LaneCountW-1:0] filtered;
+  logic                           bloom_clear_start;
+  logic                           bloom_clear_done;
+  int unsigned                    clear_left;
+  logic                           chan_idle         [Channels];
+  logic          [  AxiAddrW-1:0] chan_bump         [Channels];
+  avh_events_t                    chan_events       [Channels];
+  avh_err_t                       chan_err          [Channels];
 
   avh_control #(
       .Cfg(Cfg)
@@ -95,6 +99,11 @@ module tb_regs;
       .ingress_empty        (ingress_empty),
       .ingress_accepted     (accepted),
       .ingress_stream_errors(stream_errors),
+      .predicate_filtered   (filtered),
+      .predicate_empty      (1'b1),
+      .bloom_clear_start    (bloom_clear_start),
+      .bloom_clear_done     (bloom_clear_done),
+      .bloom_empty          (clear_left == 0),
       .router_empty         (1'b1),
       .chan_idle            (chan_idle),
       .chan_bump            (chan_bump),
@@ -104,6 +113,21 @@ module tb_regs;
       .batch_closed         (1'b0),
       .records_emitted      ('0)
   );
+
+  // BLOOM CLEAR MODEL
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_left <= 0;
+      bloom_clear_done <= 1'b0;
+    end else begin
+      bloom_clear_done <= clear_left == 1;
+      if (bloom_clear_start) begin
+        clear_left <= ClearCycles;
+      end else if (clear_left != 0) begin
+        clear_left <= clear_left - 1;
+      end
+    end
+  end
 
   // CHECKS
   string section = "constants";
@@ -180,6 +204,7 @@ module tb_regs;
     expect_macro("AVH_REG_CONFIG_ERR", 64'(RegConfigErr));
     expect_macro("AVH_REG_STREAM_ERRORS", 64'(RegStreamErrors));
     expect_macro("AVH_REG_COUNTER_BASE", 64'(RegCounterBase));
+    expect_macro("AVH_REG_COUNTER_STRIDE", 64'(RegCounterStride));
     expect_macro("AVH_REG_CHANNEL_BASE", 64'(RegChannelBase));
     expect_macro("AVH_REG_CHANNEL_STRIDE", 64'(RegChannelStride));
     expect_macro("AVH_ID_VALUE", 64'(AvhId));
@@ -247,6 +272,28 @@ module tb_regs;
     expect_macro("AVH_COUNTER_BLOOM_ABSENT", 64'(CntBloomAbsent));
     expect_macro("AVH_COUNTER_BATCHES", 64'(CntBatches));
     expect_macro("AVH_COUNTER_BUSY_CYCLES", 64'(CntBusyCycles));
+    expect_macro("AVH_CAPABILITY_CHANNELS_SHIFT", 64'(CapChannelsLsb));
+    expect_macro("AVH_CAPABILITY_CHANNELS_MASK", 64'(((1 << CapFieldW) - 1) << CapChannelsLsb));
+    expect_macro("AVH_CAPABILITY_ENTRIES_SHIFT", 64'(CapEntriesLsb));
+    expect_macro("AVH_CAPABILITY_ENTRIES_MASK", 64'(((1 << CapFieldW) - 1) << CapEntriesLsb));
+    expect_macro("AVH_CAPABILITY_BLOOM", 64'(1 << CapBloomBit));
+    expect_macro("AVH_CAPABILITY_PREDICATE", 64'(1 << CapPredicateBit));
+    expect_macro("AVH_STATUS_STATE_SHIFT", 64'(StatusStateLsb));
+    expect_macro("AVH_STATUS_STATE_MASK", 64'(((1 << $bits(avh_state_e)) - 1) << StatusStateLsb));
+    expect_macro("AVH_STATUS_FILTER_VALID", 64'(1 << StatusFilterBit));
+    expect_macro("AVH_STATUS_DRAIN_TO_PROBE", 64'(1 << StatusDrainBit));
+    expect_macro("AVH_STATUS_OPEN_SHIFT", 64'(StatusOpenLsb));
+    expect_macro("AVH_JOB_JOIN_SHIFT", 64'(JobJoinLsb));
+    expect_macro("AVH_JOB_JOIN_MASK", 64'(((1 << $bits(avh_join_e)) - 1) << JobJoinLsb));
+    expect_macro("AVH_JOB_BLOOM_EN", 64'(1 << JobBloomBit));
+    expect_macro("AVH_JOB_PREDICATE_EN", 64'(1 << JobPredicateBit));
+    expect_macro("AVH_JOB_LOG2_SHIFT", 64'(JobLog2Lsb));
+    expect_macro("AVH_ERR_INFO_CODE_SHIFT", 64'(ErrCodeLsb));
+    expect_macro("AVH_ERR_INFO_CODE_MASK", 64'(((1 << $bits(avh_err_e)) - 1) << ErrCodeLsb));
+    expect_macro("AVH_ERR_INFO_CHANNEL_SHIFT", 64'(ErrChannelLsb));
+    expect_macro("AVH_ERR_INFO_PHASE_SHIFT", 64'(ErrPhaseLsb));
+    expect_macro("AVH_ERR_INFO_PHASE_MASK", 64'(((1 << $bits(avh_phase_e)) - 1) << ErrPhaseLsb));
+    expect_macro("AVH_ERR_INFO_VALID", 64'(32'h1 << ErrValidBit));
     foreach (macro_names[i]) begin
       check_hdr(macro_names[i], longint'(macro_values[i]));
     end
@@ -494,8 +541,10 @@ module tb_regs;
     set_valid_descriptor(1'b0);
     write("AVH_REG_CONTROL", hdr("AVH_CONTROL_START_BUILD"));
     for (int c = 0; c < Channels; c++) chan_events[c].probes = 8'd1;
+    filtered = 3'd3;
     tick();
     for (int c = 0; c < Channels; c++) chan_events[c] = '0;
+    filtered = '0;
     write("AVH_REG_CONTROL", hdr("AVH_CONTROL_FINISH"));
     wait_state("AVH_STATE_IDLE", "finish");
     for (int i = 0; i < hdr("AVH_NUM_COUNTERS"); i++) begin
@@ -503,6 +552,8 @@ module tb_regs;
       manager.read(hdr_at("AVH_REG_COUNTER_HI", i), high);
       if (i == hdr("AVH_COUNTER_PROBES")) begin
         check_eq("PROBES", avh_hdr_counter_value(low, high), Channels);
+      end else if (i == hdr("AVH_COUNTER_FILTERED")) begin
+        check_eq("FILTERED", avh_hdr_counter_value(low, high), 3);
       end else if (i != hdr("AVH_COUNTER_BUSY_CYCLES")) begin
         check_eq($sformatf("counter %0d", i), avh_hdr_counter_value(low, high), 0);
       end else if (avh_hdr_counter_value(low, high) == 0) begin
@@ -525,6 +576,7 @@ module tb_regs;
     open_batches = '0;
     accepted = '0;
     stream_errors = '0;
+    filtered = '0;
     for (int c = 0; c < Channels; c++) begin
       chan_idle[c] = 1'b1;
       chan_bump[c] = AxiAddrW'({$urandom, $urandom});
