@@ -72,7 +72,9 @@ The classes in ``avh_tb_pkg`` are:
   ``irq`` and ``INT_STATUS``. At each phase end it reads the job counters
   (``ACCEPTED``, ``FILTERED``, ``INSERTED``, ``PROBES``, ``MATCHES``,
   ``EMITTED``, ``BLOOM_ABSENT``, ``BATCHES``, and zero for the error
-  counters) and compares them with the model. After every command it reads
+  counters) and compares them with the model. ``BUCKET_READS`` must equal
+  the reads taken on the ports since the counters were cleared, and
+  ``CHAIN_HOPS`` those of them in the overflow regions. After every command it reads
   ``STATUS`` once and requires the new state or a later one. It also checks that no batch opened with 16
   batches already open, using the cycle each batch's first beat was taken and
   the cycle each marker was taken.
@@ -257,5 +259,7 @@ reading:
   that insert as not inserted.
 - ``filter_valid`` is cleared by any write of the listed registers, also
   one with the value they already hold, and only by those.
-- ``BUCKET_READS`` is not predicted exactly, because probes that meet on one
-  bucket may share a read. Only ``perf_bloom`` measures it.
+- ``BUCKET_READS`` counts read transactions on the ports, and the model does
+  not predict it, because probes that meet on one bucket may share a read.
+  A build spill writes its overflow bucket without reading it, so every
+  read in an overflow region is a chain hop of a probe.
