@@ -322,7 +322,8 @@ In builds with the predicate, and in the probe phase with
 ``PRED_LO <= payload[31:0] <= PRED_HI``, compared unsigned with both bounds
 inclusive. ``PRED_LO > PRED_HI`` rejects every tuple. A rejected tuple is
 counted in ``FILTERED`` and is not part of the probe relation: it gives no
-record in any join type and is not in ``probe_count`` or ``PROBES``. The
+record in any join type, is not in ``probe_count`` or ``PROBES``, and is never
+tested against the Bloom filter (nor counted in ``BLOOM_ABSENT``). The
 predicate does not act in the build phase.
 
 Bloom prefilter
@@ -572,10 +573,11 @@ The descriptor is read at every start and during the whole job.
      - records taken on the result stream
    * - 8
      - ``BUCKET_READS``
-     - bucket reads issued, chain hops included
+     - read transactions issued on the memory ports, chain hops included; a
+       read shared by several probes counts once
    * - 9
      - ``CHAIN_HOPS``
-     - overflow bucket reads of probes
+     - read transactions of overflow buckets (the build never reads them)
    * - 10
      - ``BLOOM_ABSENT``
      - probe tuples the Bloom filter marked absent
@@ -689,9 +691,10 @@ becomes probe or idle. A drain into the probe phase with ``bloom_en`` set sets
 
 A refused start leaves the state at idle.
 
-``filter_valid`` is cleared by reset, by ``start_build``, by any write to
-``JOB``, ``EPOCH``, ``TABLE_BASE`` or ``OVF_BASE``/``OVF_LIMIT``, and by a
-build that stops. It is set only by a drain from a build with ``bloom_en`` into
+``filter_valid`` is cleared by reset, by ``start_build``, by any accepted
+write to ``JOB``, ``EPOCH``, ``TABLE_BASE``, ``OVF_BASE`` or ``OVF_LIMIT``
+(also one that writes the value already held), and by a build that stops.
+Nothing else clears it. It is set only by a drain from a build with ``bloom_en`` into
 the probe phase, so the filter is trusted only for the table it was filled
 from.
 
@@ -741,6 +744,10 @@ never applied or written back, and its pending tuples are dropped. A build
 write that returned an error increments ``UNCERTAIN``; the tuples of that
 bucket stay counted in ``INSERTED``, and the bucket in memory is unknown.
 
+End markers of batches that were complete before the stop took effect may
+still be sent, and their counts are exact. Batches still open at the stop get
+no end marker.
+
 The stop completes when no memory transaction is outstanding on any port, no
 ``VALID`` is raised on any port and every engine is empty. It does not wait for
 the result stream. The state becomes stopped and ``stop_done`` is set.
@@ -753,7 +760,8 @@ After a stop, the result stream carries one abort marker behind any beat that
 was presented and ahead of any output of a later job. It is an end marker with
 flag bit 0 set, zero counts, the phase and join type of the stopped job, and
 the ``sequence`` of the first end marker of that phase not yet presented.
-It closes no batch.
+It closes no batch. An abort in the clear state gives phase 1 (build) and
+sequence 0.
 
 After an abort or an exhausted overflow region, every bucket in memory holds
 exactly the tuples its count says, and ``INSERTED`` equals the number of tuples
