@@ -1,0 +1,60 @@
+# Artvin-HJ build and check targets. Tool commands come from tools/tools.mk.
+
+SHELL := /bin/bash
+ROOT := $(abspath .)
+BUILD ?= $(ROOT)/build
+JOBS ?= $(shell nproc)
+
+RTL_F := rtl/avh.f
+SIM_MODELS_F := rtl/avh_macros_sim.f
+TOPS := avh_hash_join avh_hash_join_reduced
+
+include tools/tools.mk
+-include model/model.mk
+-include syn/syn.mk
+-include formal/formal.mk
+include dv/coverage.mk
+
+.PHONY: all lint lint-verilator lint-slang elab test test-quick ci
+
+all: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@mkdir -p $(BUILD)/lint
+	@for top in $(TOPS); do \
+	  echo "verilator lint $$top"; \
+	  verilator --lint-only -Wall -Wno-fatal --top-module $$top -F $(RTL_F) -F $(SIM_MODELS_F) \
+	    rtl/avh_lint.vlt >$(BUILD)/lint/$$top.log 2>&1; status=$$?; \
+	  cat $(BUILD)/lint/$$top.log; \
+	  if [ $$status -ne 0 ] || grep -qE '%(Warning|Error)' $(BUILD)/lint/$$top.log; then exit 1; fi; \
+	done
+
+lint-slang:
+	@for top in $(TOPS); do \
+	  echo "slang $$top"; \
+	  slang --top $$top -F $(RTL_F) -F $(SIM_MODELS_F) --error-limit=0 || exit 1; \
+	done
+
+# ELABORATION CHECK (latches, loops, undriven and multiply driven nets)
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for top in $(TOPS); do \
+	  echo "elab $$top"; \
+	  $(ELAB_CHECK) || exit 1; \
+	done
+
+# TESTS
+test:
+	@mkdir -p $(BUILD)/test
+	python3 dv/regress.py --list dv/tests/regress.list --out $(BUILD)/test \
+	  --jobs $(JOBS) --template '$(SIM_TEMPLATE)'
+
+test-quick:
+	@mkdir -p $(BUILD)/test
+	python3 dv/regress.py --list dv/tests/regress.list --out $(BUILD)/test \
+	  --jobs $(JOBS) --template '$(SIM_TEMPLATE)' --only '$(ONLY)'
+
+ci: lint elab test
