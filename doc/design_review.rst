@@ -1,0 +1,138 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second review of the plan raised the
+cases D1 to D5. Each row gives the case, its severity, what the design does
+about it and the test or run that covers it. Test names are those of
+``dv/tests/regress.list``; "planned" marks a test not yet in the regression.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - With a 2-bit batch tag, five one-beat batches accepted while the first
+       still waits on memory reuse a tag. Counts of two batches merge and the
+       drain waits for a marker that never comes.
+     - high
+     - 4-bit tag, 16 open batches. The ingress counts open batches until their
+       end marker is taken and holds a beat that would open a seventeenth.
+     - ``short_batches``, ``tb_ingress``
+   * - R2
+     - A TLAST beat whose four tuples all go to one channel needs five queue
+       writes (four tuples and a batch token), so one is lost.
+     - high
+     - The last tuple per channel of a TLAST beat carries the batch end. Only
+       channels without a tuple get a bare token.
+     - ``tb_router``, ``one_channel``
+   * - R3
+     - The apply unit pops the last pending tuple while an insert to the same
+       bucket appends in the same cycle. The entry writes back, is never
+       queued again, and the insert is stranded.
+     - high
+     - Queueing for apply is a rule on state checked every cycle. The
+       list-empty and free tests see a same-cycle append through a bypass.
+     - Murphi build model, ``tb_build_engine`` hot key, ``hot_key``
+   * - R4
+     - Build engines keep no batch tags, so build batches never get end
+       markers and the drain into probe never ends.
+     - high
+     - Pending inserts carry their batch tag. Engines count per tag and write
+       done tokens in batch order.
+     - ``build_markers``
+   * - R5
+     - Interleaved read beats of different IDs fill a two-bucket staging
+       buffer with first halves and R deadlocks.
+     - high
+     - Read beats land by ID in the channel's bucket RAM.
+     - ``interleave64``, ``tb_probe_engine``
+   * - R6
+     - A table built with the filter on, then another built with it off and
+       probed with it on, is probed against the wrong filter.
+     - high
+     - ``filter_valid`` is cleared by every build start, descriptor writes
+       and stopped builds, and set only by a filter-on build entering probe.
+       A probe start with the filter on and the flag clear is refused.
+     - ``tb_control``
+   * - R7
+     - A second build into the same table and epoch restarts the bump
+       pointer, overwrites live overflow buckets and loops a chain, so a
+       probe never ends.
+     - high
+     - Every build uses a fresh epoch (documented rule). A probe entry that
+       hops more often than the overflow region has buckets raises the chain
+       error.
+     - ``tb_probe_engine`` hop limit
+   * - R8
+     - Abort while AR or AW is presented but not accepted. The stop treats it
+       as not outstanding, and the next owner of the port drops VALID or
+       gets a stale response.
+     - high
+     - A transaction is outstanding from its first VALID. Stops, drains and
+       owner changes wait for no VALID and zero outstanding. Asserted in the
+       port mux.
+     - port mux assertions in every test; abort test planned
+   * - R9
+     - A build read returns SLVERR and the engine applies inserts to the
+       returned data and writes it back over a good bucket.
+     - high
+     - An errored read poisons its entry. It is never applied or written
+       back and its tuples are dropped.
+     - ``tb_build_engine`` errors
+   * - R10
+     - Slots with links need three regfiles and two writes per cycle on a
+       one-write-port macro.
+     - medium
+     - Only the 128-bit tuple is in RAM (two 128 x 64 regfiles), written
+       once. Links, tags and flags are flops.
+     - synthesis run (``make synth``)
+   * - R11
+     - Beat-wide queues of about 5,000 bits exceed the 4,096-bit macro
+       threshold with no macro of that shape.
+     - low
+     - Split into four per-lane flop arrays.
+     - synthesis run (``make synth``)
+   * - D1
+     - After an abort, beats of the old job still presented by the source
+       enter the next job as its first tuples.
+     - high
+     - After a stop the block stays in the stopped state, taking and
+       discarding input, until software writes ``resume``. Starts are
+       refused before that.
+     - ``tb_control``; top-level abort test planned
+   * - D2
+     - A table region that held other data can contain headers with the
+       job's epoch, read as live buckets with random next pointers.
+     - high
+     - Software must zero the home region before its first use and after
+       any other use. The memory model returns random data for lines never
+       written, so a test that skips the zeroing fails.
+     - every top-level test (random unwritten memory)
+   * - D3
+     - A stop completes while an applied insert still waits to be written
+       back, so the inserted count disagrees with the table.
+     - high
+     - A stop completes only when every engine is idle, which includes no
+       image awaiting write-back.
+     - ``tb_build_engine`` stop; top-level abort test planned
+   * - D4
+     - A result beat stalled at abort is taken after the next job starts and
+       its records are attributed to the new job.
+     - medium
+     - After a stop the collector sends an abort marker behind any presented
+       beat and ahead of later output.
+     - ``tb_result_collector``
+   * - D5
+     - Descriptor writes during a build can leave the Bloom filter trusted
+       for another table.
+     - high
+     - The descriptor can be written only in the idle state. Other writes
+       are refused.
+     - ``tb_control``
