@@ -212,7 +212,7 @@ module tb_build_engine;
       most_slots = (int'(u_dut.pend_used) > most_slots) ? int'(u_dut.pend_used) : most_slots;
       input_held += int'(in_valid && !in_ready);
       bypasses += int'(u_dut.bypass);
-      refills += int'((u_dut.u_apply.state_q == u_dut.u_apply.ApRun) && !u_dut.u_apply.pop &&
+      refills += int'((u_dut.u_apply.state_q.name() == "ApRun") && !u_dut.u_apply.pop &&
                       !u_dut.pend_nonempty[u_dut.apply_entry] && u_dut.refill[u_dut.apply_entry]);
       spill_stalls += int'(u_dut.u_apply.stall);
       r_held += int'(axi_rsp.r_valid && !axi_req.r_ready);
