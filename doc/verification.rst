@@ -28,8 +28,9 @@ The classes in ``avh_tb_pkg`` are:
   interleaved. A read may overtake a write whose B has not been sent, because
   a write lands in memory when its B is first presented. AWREADY can wait for
   the burst's W data. AR, AW, W readiness and R, B validity are random or
-  always on, and ARREADY and AWREADY can be held low. SLVERR or DECERR can be
-  injected on chosen lines for reads or writes. A line never written reads as
+  always on, and ARREADY, AWREADY and WREADY can each be held low. SLVERR or DECERR can be
+  injected on chosen lines for reads or writes, and every error response
+  sent is logged with its address and port. A line never written reads as
   random data, so each test zeroes the home regions through a backdoor as the
   specification requires software to.
 - Protocol checks on every port: VALID held and payload stable until READY,
@@ -64,8 +65,10 @@ The classes in ``avh_tb_pkg`` are:
   channel after a build. A chain must hold exactly the tuples inserted into its
   bucket, the home bucket ``((n-1) mod 3)+1`` of them and each overflow bucket
   3, with the job's epoch and clear reserved bits. The overflow buckets in use
-  must match ``BUMP[c]``. After a stop the checker only requires that every
-  tuple found was inserted and counts them.
+  must match ``BUMP[c]``. After a stop the checker requires that every
+  tuple found was inserted, that a chain of ``n`` tuples found has the shape
+  of ``n`` inserts and points below ``BUMP[c]``, and counts the tuples for
+  comparison with ``INSERTED``. Buckets at an error address are skipped.
 - ``avh_tb_env`` connects the above and holds the job flow: program and read
   back the descriptor, start the build, send batches, drain into probe, send
   probe batches, finish, and wait for ``phase_done`` or ``stop_done`` through
@@ -201,6 +204,68 @@ table.
        clear; predicate and Bloom filter together in an anti join.
        ``FILTERED`` and every marker count exact
      -
+   * - ``abort_leftover``
+     - a build aborted about ten beats into a batch of 1,024 full beats
+       (after a first batch of 50 beats), the source presenting the rest
+       throughout. No beat may be taken between two ``STATUS`` reads that
+       both show stopping. In the stopped state ``s_axis_tready`` must be
+       high for 200 cycles, ``ACCEPTED`` must hold the tuples taken before
+       the abort took effect, and no memory transaction may start.
+       ``start_build`` is refused with ``CONFIG_ERR`` 5. Resume once the
+       source is quiet, then a build on the same regions with a new epoch
+       that holds 600 of the aborted keys, probed with every aborted key in
+       an inner and an anti join
+     -
+   * - ``abort_sweep``
+     - per run, builds aborted at a random cycle, right after an RLAST
+       (0 to 3 cycles later), while an AW is presented, in the Bloom clear
+       and in a drain held by the result stream, and probes aborted at a
+       random cycle, right after the RLAST of a chain hop and in a drain.
+       After each build stop: ``INSERTED + DROPPED = ACCEPTED``, chain
+       shapes, ``INSERTED`` equal to the tuples in the table. After each
+       probe stop: no bucket write in the phase, the table unchanged,
+       ``filter_valid`` kept. Each stop is followed by ``resume`` and a
+       clean join or probe. Three seeds
+     -
+   * - ``abort_ready_low``
+     - aborts with ARREADY, AWREADY and WREADY held low (build and drain),
+       AWREADY alone, WREADY alone (build) and ARREADY alone (probe), each
+       with the matching VALIDs raised. While any VALID waits, ``irq`` must
+       stay low and ``STATUS`` must show stopping. Readies are released
+       after 300 to 800 cycles. In the cycle ``irq`` rises no VALID may be
+       raised and nothing may be outstanding. Then a clean join
+     -
+   * - ``error_random``
+     - six jobs per seed, one per injection mode in random order: build
+       reads of home buckets, build writes of home and overflow buckets,
+       probe reads of home buckets, probe reads of chain hops, one build
+       and one probe error, and lines the job never uses. SLVERR or DECERR
+       is drawn per line, and timing, join type, table size and the Bloom
+       filter are random. A job either ends clean with exact results (and
+       no error response may have been sent) or stops with ``ERR_INFO``
+       valid, its code, channel, phase and ``ERR_ADDR`` matching a logged
+       error response, ``ERR_COUNT`` below the responses sent and
+       ``UNCERTAIN`` equal to the write error responses. Build stops get
+       the table checks above with error buckets skipped. After each stop:
+       ``resume``, error capture clear at the next start, and a clean
+       join. Six seeds
+     -
+   * - ``hop_slverr``
+     - SLVERR on overflow bucket 2 to 7 of a 7-bucket chain while other
+       probes produce records, in an inner and a semi join. Error 1 at the
+       hop address, stop, every record taken before the stop in the
+       reference multiset, no semi record for the hot key. Then the same
+       table probed clean
+     -
+   * - ``reset_phases``
+     - reset in the build phase, the probe phase, a drain held by the
+       result stream and a stop held by the memory readies, in random
+       order. After each release an ID read or an ``INT_ENABLE`` write is
+       presented from the first cycle and must be accepted by the third,
+       and the next build's first beat is presented from the first cycle
+       and must not be taken before ``start_build``. Every register
+       listed with a reset value is read back. Then a full join
+     -
    * - ``perf_build``
      - 2^18 unique keys, 2^14 buckets per channel, batches of 4,096, latency
        100 to 200, memory and streams never stalled
@@ -259,6 +324,15 @@ reading:
   that insert as not inserted.
 - ``filter_valid`` is cleared by any write of the listed registers, also
   one with the value they already hold, and only by those.
+- An error stop may leave markers of batches that completed before the stop
+  took effect. In the build phase such a marker may count fewer tuples than
+  its batch by at most the tuples of the batch on a bucket whose read got
+  an error response, because those are dropped. Probe markers must be
+  exact.
+- ``ERR_COUNT`` is only required to stay below the number of error
+  responses sent, since responses that arrive after the stop are discarded
+  and the specification does not say whether they are counted.
+- A semi or anti probe whose chain read fails gives no record.
 - ``BUCKET_READS`` counts read transactions on the ports, and the model does
   not predict it, because probes that meet on one bucket may share a read.
   A build spill writes its overflow bucket without reading it, so every

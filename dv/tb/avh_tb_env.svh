@@ -31,6 +31,7 @@ class avh_tb_env;
   int unsigned           empty_beat_pct;  // a beat without tuples inside a batch
 
   longint unsigned       ar_mark;      // reads on all ports when the counters were last cleared
+  int unsigned           error_mark[TbMaxChannels];
   longint unsigned       ar_ovf_mark;
   bit                    stream_errors_expected;
   int unsigned           stream_interrupts;
@@ -376,18 +377,24 @@ class avh_tb_env;
     model.clear_table();
     model.clear_counters();
     mark_reads();
+    mark_errors();
     model.build_bloom = has_bloom && job.bloom_en;
     if (model.build_bloom) model.clear_bloom();
   endfunction
 
   task start_build(avh_tb_job j, bit zero = 1);
+    prepare_build(j, zero);
+    command_to(TbCmdStartBuild, TbStClear, TbStBuild);
+    wait_state(TbStBuild);
+  endtask
+
+  // Everything of a build start but the command, so that beats can be queued ahead of it
+  task prepare_build(avh_tb_job j, bit zero = 1);
     job_tag++;
     if (zero) zero_tables(j);
     program_job(j);
     model_build_start();
     begin_phase(TbPhaseBuild);
-    command_to(TbCmdStartBuild, TbStClear, TbStBuild);
-    wait_state(TbStBuild);
   endtask
 
   // Without rewrite the JOB register is left alone, so a valid filter stays valid
@@ -402,6 +409,7 @@ class avh_tb_env;
     end
     model.clear_counters();
     mark_reads();
+    mark_errors();
     begin_phase(TbPhaseProbe);
     command_to(TbCmdStartProbe, TbStProbe, TbStProbe);
   endtask
@@ -470,26 +478,11 @@ class avh_tb_env;
   // Waits for stop_done; code 0 expects an abort, otherwise the captured error is checked
   task expect_stop(int unsigned code, int unsigned err_phase = 0, int channel = -1, tb_addr_t addr = '0,
                    bit check_addr = 0);
-    bit [31:0] status;
     bit        got_error;
-    bit        got_stop;
     bit [31:0] info;
     tb_addr_t  err_addr;
-    got_error = 0;
-    got_stop = 0;
-    while (!got_stop && tb_errors < tb_max_errors) begin
-      wait_interrupt(status, drain_timeout);
-      if (status == 0) return;
-      got_error |= status[TbIntError];
-      got_stop |= status[TbIntStopDone];
-      if (status[TbIntPhaseDone]) tb_error($sformatf("phase_done while waiting for a stop (INT_STATUS %h)", status));
-    end
-    if (!memory_idle()) tb_error("stop_done with memory transactions outstanding");
-    foreach (ports[c]) begin
-      if (ports[c].vif.req.ar_valid || ports[c].vif.req.aw_valid || ports[c].vif.req.w_valid)
-        tb_error($sformatf("stop_done with VALID raised on port %0d", c));
-    end
-    expect_state(TbStStopped, "after stop_done");
+    wait_stop_done(got_error);
+    check_stop_complete();
     reg_read(TbRegErrInfo, info);
     read_addr(TbRegErrAddrLo, err_addr);
     if (code == 0) begin
@@ -502,6 +495,118 @@ class avh_tb_env;
                          info, info[31], info[3:0], info[11:8], info[17:16], code, channel, err_phase));
     if (check_addr && err_addr != addr) tb_error($sformatf("ERR_ADDR %h, expected %h", err_addr, addr));
     tb_info($sformatf("stopped with ERR_INFO %h ERR_ADDR %h", info, err_addr));
+  endtask
+
+  // Waits for stop_done and tells whether the error interrupt came before it
+  task wait_stop_done(output bit got_error);
+    bit [31:0] status;
+    bit        got_stop;
+    got_error = 0;
+    got_stop = 0;
+    while (!got_stop && tb_errors < tb_max_errors) begin
+      wait_interrupt(status, drain_timeout);
+      if (status == 0) return;
+      got_error |= status[TbIntError];
+      got_stop |= status[TbIntStopDone];
+      if (status[TbIntPhaseDone]) tb_error($sformatf("phase_done while waiting for a stop (INT_STATUS %h)", status));
+    end
+  endtask
+
+  // A completed stop leaves nothing outstanding and no VALID raised
+  task check_stop_complete();
+    if (!memory_idle()) begin
+      tb_error("stop_done with memory transactions outstanding");
+      report_ports();
+    end
+    foreach (ports[c]) begin
+      if (ports[c].vif.req.ar_valid || ports[c].vif.req.aw_valid || ports[c].vif.req.w_valid)
+        tb_error($sformatf("stop_done with VALID raised on port %0d", c));
+    end
+    expect_state(TbStStopped, "after stop_done");
+  endtask
+
+  // Waits for the end of a phase or a stop: outcome 1 for phase_done, 2 for stop_done
+  task wait_end(output int unsigned outcome, output bit got_error, output bit got_config,
+                input bit config_allowed = 0);
+    bit [31:0] status;
+    outcome = 0;
+    got_error = 0;
+    got_config = 0;
+    while (outcome == 0 && tb_errors < tb_max_errors) begin
+      wait_interrupt(status, drain_timeout);
+      if (status == 0) return;
+      got_error |= status[TbIntError];
+      got_config |= status[TbIntConfig];
+      if (status[TbIntConfig] && !config_allowed) begin
+        tb_error($sformatf("config interrupt while waiting for the end of the phase (INT_STATUS %h)", status));
+        report_error_state();
+      end
+      if (status[TbIntStream] && !stream_errors_expected) tb_error("stream error interrupt without a mixed lane");
+      if (status[TbIntPhaseDone] && status[TbIntStopDone])
+        tb_error($sformatf("phase_done and stop_done together (INT_STATUS %h)", status));
+      if (status[TbIntStopDone]) outcome = 2;
+      else if (status[TbIntPhaseDone]) outcome = 1;
+    end
+  endtask
+
+  // Error responses sent by the ports since the job started
+  function void mark_errors();
+    foreach (ports[c]) error_mark[c] = ports[c].errors_sent.size();
+  endfunction
+
+  function int unsigned errors_since_mark();
+    int unsigned n;
+    n = 0;
+    foreach (ports[c]) n += ports[c].errors_sent.size() - error_mark[c];
+    return n;
+  endfunction
+
+  // Write error addresses answered since the job started
+  function void write_errors_since_mark(ref tb_addr_t addrs[$]);
+    foreach (ports[c]) begin
+      for (int i = error_mark[c]; i < ports[c].errors_sent.size(); i++)
+        if (ports[c].errors_sent[i].write) addrs.push_back(ports[c].errors_sent[i].addr);
+    end
+  endfunction
+
+  // ERR_INFO and ERR_ADDR must name one error response a port sent in this job
+  task check_error_capture(int unsigned err_phase, output tb_addr_t err_addr);
+    bit [31:0] info;
+    bit [31:0] count;
+    bit        found;
+    int unsigned sent;
+    reg_read(TbRegErrInfo, info);
+    read_addr(TbRegErrAddrLo, err_addr);
+    reg_read(TbRegErrCount, count);
+    sent = errors_since_mark();
+    found = 0;
+    if (info[11:8] < channels) begin
+      int unsigned c;
+      c = info[11:8];
+      for (int i = error_mark[c]; i < ports[c].errors_sent.size(); i++) begin
+        avh_tb_hbm_port::error_sent_t e;
+        int unsigned code;
+        e = ports[c].errors_sent[i];
+        code = e.write ? (e.resp == TbRespSlvErr ? TbErrWriteSlv : TbErrWriteDec)
+                       : (e.resp == TbRespSlvErr ? TbErrReadSlv : TbErrReadDec);
+        if (e.addr == err_addr && code == info[3:0]) found = 1;
+      end
+    end
+    tb_info($sformatf("captured ERR_INFO %h (code %0d channel %0d phase %0d) ERR_ADDR %h ERR_COUNT %0d, %0d error responses sent",
+                      info, info[3:0], info[11:8], info[17:16], err_addr, count, sent));
+    if (!info[31]) tb_error($sformatf("ERR_INFO %h not valid after an error stop", info));
+    if (info[17:16] != err_phase) tb_error($sformatf("ERR_INFO phase %0d, expected %0d", info[17:16], err_phase));
+    if (!found) begin
+      tb_error($sformatf("ERR_INFO %h / ERR_ADDR %h names no error response sent on port %0d in this job", info,
+                         err_addr, info[11:8]));
+      foreach (ports[c])
+        for (int i = error_mark[c]; i < ports[c].errors_sent.size(); i++)
+          tb_info($sformatf("sent: port %0d %0s resp %0d addr %h cycle %0d", c,
+                            ports[c].errors_sent[i].write ? "write" : "read", ports[c].errors_sent[i].resp,
+                            ports[c].errors_sent[i].addr, ports[c].errors_sent[i].cycle));
+    end
+    if (sent == 0 || count > sent - 1)
+      tb_error($sformatf("ERR_COUNT %0d with %0d error responses sent", count, sent));
   endtask
 
   // After a stop: the abort marker, then the input is drained, then resume
@@ -533,6 +638,23 @@ class avh_tb_env;
                       dropped, uncertain));
     if (inserted + dropped != accepted)
       tb_error($sformatf("inserted %0d + dropped %0d != accepted %0d", inserted, dropped, accepted));
+  endtask
+
+  // After a build stop: conservation, the shape of every chain and INSERTED against the tuples in the table.
+  // Buckets in skip are unknown, so with skips the table may hold fewer tuples than INSERTED.
+  task check_build_stop(output longint unsigned accepted, input tb_addr_t skip[$] = {});
+    longint unsigned inserted;
+    check_build_conservation(inserted);
+    read_counter(TbCntAccepted, accepted);
+    check_table(0, skip, 1);
+    if (table_checker.bump_unlinked != 0)
+      tb_info($sformatf("%0d overflow buckets below BUMP not reached from a checked home bucket",
+                        table_checker.bump_unlinked));
+    if (skip.size() == 0 && table_checker.found_total != inserted)
+      tb_error($sformatf("%0d tuples in the table after the stop, INSERTED %0d", table_checker.found_total, inserted));
+    if (skip.size() != 0 && table_checker.found_total > inserted)
+      tb_error($sformatf("%0d tuples in the checked buckets after the stop, more than INSERTED %0d",
+                         table_checker.found_total, inserted));
   endtask
 
   // BATCHES
@@ -674,10 +796,10 @@ class avh_tb_env;
     for (int c = 0; c < channels; c++) read_addr(TbRegBumpLo + 12'(TbChannelStride * c), bump[c]);
   endtask
 
-  task check_table(bit exact = 1, tb_addr_t skip[$] = {});
+  task check_table(bit exact = 1, tb_addr_t skip[$] = {}, bit shape = 0);
     int errors;
     read_bumps();
-    errors = table_checker.check(mem, job, channels, model.build_list, bump, exact, skip);
+    errors = table_checker.check(mem, job, channels, model.build_list, bump, exact, skip, shape);
     tb_info($sformatf("table check: %0d tuples in the table, %0d overflow buckets, longest chain %0d buckets, %0d errors",
                       table_checker.found_total, table_checker.overflow_total, table_checker.longest_chain, errors));
   endtask

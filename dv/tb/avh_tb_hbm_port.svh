@@ -27,6 +27,14 @@ class avh_tb_hbm_port;
     bit [63:0]  strb;
   } burst_t;
 
+  // Error response as first presented
+  typedef struct {
+    tb_addr_t        addr;
+    bit              write;
+    bit [1:0]        resp;
+    longint unsigned cycle;
+  } error_sent_t;
+
   int unsigned              port;
   virtual avh_tb_axi_if     vif;
   avh_tb_memory             mem;
@@ -66,6 +74,10 @@ class avh_tb_hbm_port;
   tb_addr_t                 ovf_base;
   tb_addr_t                 ovf_limit;
   longint unsigned          write_errors_sent;
+  error_sent_t              errors_sent[$];
+  longint unsigned          aw_count;       // never cleared
+  longint unsigned          rlast_count;    // never cleared
+  longint unsigned          rlast_ovf_count;
 
   function new(int unsigned port, virtual avh_tb_axi_if vif, avh_tb_memory mem, avh_tb_mem_knobs knobs);
     this.port = port;
@@ -189,6 +201,8 @@ class avh_tb_hbm_port;
         rd_q[id][0].beat = 1;
         r_open_id = id;
       end else begin
+        rlast_count++;
+        if (rd_q[id][0].addr >= ovf_base && rd_q[id][0].addr < ovf_limit) rlast_ovf_count++;
         void'(rd_q[id].pop_front());
         rd_total--;
         reads_done++;
@@ -204,6 +218,7 @@ class avh_tb_hbm_port;
       aw.addr = req.aw.addr;
       aw_q.push_back(aw);
       aw_accepted++;
+      aw_count++;
     end
 
     // W
@@ -253,6 +268,20 @@ class avh_tb_hbm_port;
     end
   endfunction
 
+  function void log_error(tb_addr_t addr, bit write, bit [1:0] resp);
+    error_sent_t e;
+    e.addr = addr;
+    e.write = write;
+    e.resp = resp;
+    e.cycle = tb_cycle;
+    errors_sent.push_back(e);
+  endfunction
+
+  // Any VALID raised this cycle
+  function bit valid_raised();
+    return vif.req.ar_valid === 1'b1 || vif.req.aw_valid === 1'b1 || vif.req.w_valid === 1'b1;
+  endfunction
+
   function void drive(avh_pkg::avh_axi_req_t req, avh_pkg::avh_axi_rsp_t rsp);
     avh_pkg::avh_axi_rsp_t next;
     int                    pick;
@@ -261,7 +290,7 @@ class avh_tb_hbm_port;
     next = rsp;
     next.ar_ready = !knobs.hold_ar && tb_chance(knobs.ar_ready_pct);
     next.aw_ready = !knobs.hold_aw && tb_chance(knobs.aw_ready_pct) && (!knobs.aw_wait_w || w_q.size() != 0);
-    next.w_ready = !knobs.hold_aw && tb_chance(knobs.w_ready_pct);
+    next.w_ready = !knobs.hold_w && tb_chance(knobs.w_ready_pct);
 
     // R: hold a beat not taken, else pick a ready ID
     if (!(rsp.r_valid && !req.r_ready)) begin
@@ -283,7 +312,10 @@ class avh_tb_hbm_port;
       if (pick >= 0) begin
         if (rd_q[pick][0].beat == 0) begin
           rd_q[pick][0].data = mem.read_line(rd_q[pick][0].addr);
-          if (rd_q[pick][0].resp != TbRespOkay) read_errors_sent++;
+          if (rd_q[pick][0].resp != TbRespOkay) begin
+            read_errors_sent++;
+            log_error(rd_q[pick][0].addr, 1'b0, rd_q[pick][0].resp);
+          end
         end
         next.r_valid = 1'b1;
         next.r.id = 6'(pick);
@@ -310,8 +342,10 @@ class avh_tb_hbm_port;
         if (!wr_q[pick][0].applied) begin
           if (wr_q[pick][0].resp == TbRespOkay)
             mem.write_line(wr_q[pick][0].addr, wr_q[pick][0].data, wr_q[pick][0].strb);
-          else
+          else begin
             write_errors_sent++;
+            log_error(wr_q[pick][0].addr, 1'b1, wr_q[pick][0].resp);
+          end
           wr_q[pick][0].applied = 1'b1;
         end
         next.b_valid = 1'b1;

@@ -10,7 +10,8 @@ class avh_tb_mem_knobs;
   int unsigned r_valid_pct = 100;
   int unsigned b_valid_pct = 100;
   bit          hold_ar = 1'b0;      // ARREADY forced low
-  bit          hold_aw = 1'b0;      // AWREADY and WREADY forced low
+  bit          hold_aw = 1'b0;      // AWREADY forced low
+  bit          hold_w = 1'b0;       // WREADY forced low
 
   function void set_random(int unsigned percent);
     ar_ready_pct = percent;
@@ -22,6 +23,12 @@ class avh_tb_mem_knobs;
 
   function void set_ready();
     set_random(100);
+  endfunction
+
+  function void release_holds();
+    hold_ar = 0;
+    hold_aw = 0;
+    hold_w = 0;
   endfunction
 endclass
 

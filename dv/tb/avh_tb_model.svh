@@ -10,6 +10,7 @@ class avh_tb_batch;
   longint unsigned outstanding;
   bit              marker_seen;
   bit              closed;                  // its TLAST beat has been queued
+  longint unsigned slack;                   // build tuples on a bucket whose read may fail
 
   function new(int unsigned seq, int unsigned phase, int unsigned join_type);
     this.seq = seq;

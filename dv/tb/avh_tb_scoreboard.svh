@@ -12,6 +12,9 @@ class avh_tb_scoreboard;
   bit              stop_expected;
   bit              abort_seen;
   bit              closed;  // nothing may arrive until the next phase begins
+  bit              watch_on;
+  bit [63:0]       watch_value;  // records whose bits 63:0 equal it are counted
+  longint unsigned watch_hits;
 
   function void begin_phase(int unsigned phase, int unsigned join_type, int unsigned job_tag);
     this.phase = phase;
@@ -73,6 +76,7 @@ class avh_tb_scoreboard;
   function void take_record(bit [127:0] record);
     int unsigned b;
     records_taken++;
+    if (watch_on && record[63:0] == watch_value) watch_hits++;
     if (phase != TbPhaseProbe) begin
       tb_error($sformatf("record %h in the build phase", record));
       return;
@@ -156,10 +160,14 @@ class avh_tb_scoreboard;
     batch = batches[seq];
     next_marker = seq + 1;
     batch.marker_seen = 1;
-    if (probes != batch.probe_count || match_sum != batch.match_count || emitted != batch.emitted_count)
+    if (probes + batch.slack < batch.probe_count || probes > batch.probe_count || match_sum != batch.match_count ||
+        emitted != batch.emitted_count)
       tb_error($sformatf("end marker %0d (phase %0d): probe_count %0d match_count %0d emitted_count %0d, expected %0d %0d %0d",
                          seq, phase, probes, match_sum, emitted, batch.probe_count, batch.match_count,
                          batch.emitted_count));
+    else if (probes != batch.probe_count)
+      tb_info($sformatf("end marker %0d: probe_count %0d of %0d, within the %0d tuples on failed buckets", seq, probes,
+                        batch.probe_count, batch.slack));
     if (batch.outstanding != 0) begin
       string missing;
       int    shown;

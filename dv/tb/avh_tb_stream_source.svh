@@ -37,6 +37,16 @@ class avh_tb_stream_source;
     queue.delete();
   endfunction
 
+  // Presents the head beat in the current cycle, ahead of the next clock edge
+  function void present_now();
+    if (presenting || queue.size() == 0) return;
+    vif.tdata <= queue[0].data;
+    vif.tkeep <= queue[0].keep;
+    vif.tlast <= queue[0].last;
+    vif.tvalid <= 1'b1;
+    presenting = 1;
+  endfunction
+
   task wait_idle();
     while (!idle()) @(posedge vif.clk);
   endtask

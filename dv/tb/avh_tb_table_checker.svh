@@ -36,11 +36,13 @@ class avh_tb_table_checker;
   longint unsigned found_total;
   longint unsigned overflow_total;
   int unsigned     longest_chain;
+  longint          bump_unlinked;  // overflow buckets below BUMP not reached from a home bucket
 
   // exact: every chain holds exactly its tuples in the specified shape;
-  // otherwise every tuple found must be a build tuple and found_total is returned for comparison
+  // otherwise every tuple found must be a build tuple and found_total is returned for comparison.
+  // shape (after a stop): a chain of n tuples found has the shape of n inserts, below BUMP[c]
   function int check(avh_tb_memory mem, avh_tb_job job, int unsigned channels, tb_tuple_t build[$],
-                     tb_addr_t bump[TbMaxChannels], bit exact, tb_addr_t skip[$]);
+                     tb_addr_t bump[TbMaxChannels], bit exact, tb_addr_t skip[$], bit shape = 0);
     tuple_q_t        expected[int unsigned];
     int              errors;
     int unsigned     buckets;
@@ -50,6 +52,7 @@ class avh_tb_table_checker;
     found_total = 0;
     overflow_total = 0;
     longest_chain = 0;
+    bump_unlinked = 0;
     buckets = 1 << job.log2_buckets;
     foreach (skip[i]) skip_line[avh_tb_memory::line_of(skip[i])] = 1;
     foreach (build[i]) begin
@@ -125,7 +128,7 @@ class avh_tb_table_checker;
             errors++;
             break;
           end
-          if (exact && addr >= bump[c] && !bump_reported) begin
+          if ((exact || shape) && addr >= bump[c] && !bump_reported) begin
             tb_error($sformatf("table check %s: next pointer %h at or above BUMP[%0d] = %h", where, addr, c, bump[c]));
             bump_reported = 1;
             errors++;
@@ -182,8 +185,22 @@ class avh_tb_table_checker;
         end else if (exact && n != 0) begin
           tb_error($sformatf("table check %s: %0d tuples where none were inserted", where, n));
           errors++;
+        end else if (!exact && shape && n != 0) begin
+          if (counts.size() != 1 + (n - 1) / 3 || counts[0] != ((n - 1) % 3) + 1) begin
+            tb_error($sformatf("table check %s after a stop: %0d tuples in %0d buckets, home count %0d; %0d inserts give %0d buckets, home count %0d",
+                               where, n, counts.size(), counts[0], n, 1 + (n - 1) / 3, ((n - 1) % 3) + 1));
+            errors++;
+          end
+          for (int k = 1; k < counts.size(); k++) begin
+            if (counts[k] != 3) begin
+              tb_error($sformatf("table check %s after a stop: overflow bucket %0d of the chain holds %0d, expected 3",
+                                 where, k, counts[k]));
+              errors++;
+            end
+          end
         end
       end
+      if (!exact && shape) bump_unlinked += bump_buckets - used;
 
       overflow_total += used;
       if (exact && used != bump_buckets) begin

@@ -37,6 +37,7 @@ class avh_test_abort_stall extends avh_test_base;
     tb_info($sformatf("peak reads outstanding %0d before the abort", env.peak_reads()));
     env.knobs.hold_ar = 1;
     env.knobs.hold_aw = 1;
+    env.knobs.hold_w = 1;
     env.cycles(100);
 
     env.scoreboard.stop_expected = 1;
@@ -49,8 +50,7 @@ class avh_test_abort_stall extends avh_test_base;
     if (pending_valid && state != TbStStopping)
       tb_error($sformatf("state %0d with an AR or AW not yet accepted, expected stopping", state));
 
-    env.knobs.hold_ar = 0;
-    env.knobs.hold_aw = 0;
+    env.knobs.release_holds();
     env.expect_stop(0);
     env.sink.hold = 0;
     env.resume_after_stop();

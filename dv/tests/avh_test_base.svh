@@ -79,6 +79,29 @@ class avh_test_base;
     out.shuffle();
   endfunction
 
+  // Random memory latency and readiness, stream rates
+  function void random_timing();
+    env.knobs.lat_min = $urandom_range(150, 10);
+    env.knobs.lat_max = env.knobs.lat_min + $urandom_range(200, 20);
+    env.knobs.set_random($urandom_range(100, 70));
+    env.knobs.interleave = $urandom_range(1, 0);
+    env.knobs.aw_wait_w = tb_chance(30);
+    env.source.valid_pct = $urandom_range(100, 70);
+    env.sink.ready_pct = $urandom_range(100, 50);
+  endfunction
+
+  // Unique keys and a few hot ones, so that chains have overflow buckets
+  function void chained_keys(int unsigned n, ref bit [63:0] pool[$], ref bit [63:0] keys[$]);
+    env.unique_keys(n, pool);
+    keys = pool;
+    for (int h = 0; h < 8; h++) begin
+      int unsigned repeats;
+      repeats = $urandom_range(14, 4);
+      for (int r = 0; r < repeats; r++) keys.push_back(pool[h]);
+    end
+    keys.shuffle();
+  endfunction
+
   function void pass_note(string text);
     tb_info(text);
   endfunction

@@ -27,6 +27,12 @@ package avh_tests_pkg;
   `include "avh_test_bloom_bank.svh"
   `include "avh_test_bloom_stale.svh"
   `include "avh_test_predicate_bounds.svh"
+  `include "avh_test_abort_leftover.svh"
+  `include "avh_test_abort_sweep.svh"
+  `include "avh_test_abort_ready_low.svh"
+  `include "avh_test_error_random.svh"
+  `include "avh_test_hop_slverr.svh"
+  `include "avh_test_reset_phases.svh"
 
   function automatic avh_test_base avh_create_test(string name, avh_tb_env env);
     avh_test_smoke         smoke;
@@ -51,6 +57,12 @@ package avh_tests_pkg;
     avh_test_bloom_bank bloom_bank;
     avh_test_bloom_stale bloom_stale;
     avh_test_predicate_bounds predicate_bounds;
+    avh_test_abort_leftover abort_leftover;
+    avh_test_abort_sweep abort_sweep;
+    avh_test_abort_ready_low abort_ready_low;
+    avh_test_error_random error_random;
+    avh_test_hop_slverr hop_slverr;
+    avh_test_reset_phases reset_phases;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -135,6 +147,30 @@ package avh_tests_pkg;
       "predicate_bounds": begin
         predicate_bounds = new(env);
         return predicate_bounds;
+      end
+      "abort_leftover": begin
+        abort_leftover = new(env);
+        return abort_leftover;
+      end
+      "abort_sweep": begin
+        abort_sweep = new(env);
+        return abort_sweep;
+      end
+      "abort_ready_low": begin
+        abort_ready_low = new(env);
+        return abort_ready_low;
+      end
+      "error_random": begin
+        error_random = new(env);
+        return error_random;
+      end
+      "hop_slverr": begin
+        hop_slverr = new(env);
+        return hop_slverr;
+      end
+      "reset_phases": begin
+        reset_phases = new(env);
+        return reset_phases;
       end
       "perf_build", "perf_probe", "perf_zipf", "perf_probe_b256", "perf_bloom", "perf_probe_bloom": begin
         perf = new(env, name);
