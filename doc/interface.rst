@@ -727,8 +727,10 @@ Errors
      - address of the home bucket
 
 The first error of a job is captured in ``ERR_INFO`` and ``ERR_ADDR`` with its
-channel and phase, later ones only increment ``ERR_COUNT``. Every error stops
-the job.
+channel and phase. Later errors reported before the stop completes only
+increment ``ERR_COUNT``, and errors in the idle and stopped states are not
+counted. Every error stops the job. A probe whose chain read failed gives no
+record in any join type.
 
 Stops
 -----
