@@ -14,6 +14,7 @@ include tools/tools.mk
 -include syn/syn.mk
 -include formal/formal.mk
 include dv/coverage.mk
+include scripts/mutants/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-quick ci
 
@@ -50,11 +51,13 @@ elab:
 test:
 	@mkdir -p $(BUILD)/test
 	python3 dv/regress.py --list dv/tests/regress.list --out $(BUILD)/test \
-	  --jobs $(JOBS) --template '$(SIM_TEMPLATE)'
+	  --jobs $(JOBS) --template '$(SIM_TEMPLATE)' \
+	  --randinit-template '$(call SIM_RANDOM_INIT,{module},{seed})'
 
 test-quick:
 	@mkdir -p $(BUILD)/test
 	python3 dv/regress.py --list dv/tests/regress.list --out $(BUILD)/test \
-	  --jobs $(JOBS) --template '$(SIM_TEMPLATE)' --only '$(ONLY)'
+	  --jobs $(JOBS) --template '$(SIM_TEMPLATE)' --only '$(ONLY)' \
+	  --randinit-template '$(call SIM_RANDOM_INIT,{module},{seed})'
 
 ci: lint elab test

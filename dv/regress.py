@@ -31,20 +31,25 @@ def parse_list(path, builds):
     return tests
 
 
-def run_one(test, template, outdir, timeout):
+def run_one(test, template, outdir, timeout, randinit_template):
     tag = f"{test['name']}.{test['variant']}"
     folder = os.path.join(outdir, tag)
     os.makedirs(folder, exist_ok=True)
     defines = test.get("defines", "")
     if test["variant"] == "reduced":
         defines = (defines + " -DAVH_REDUCED").strip()
+    extra = test.get("extra", "")
+    if test.get("randinit"):
+        for module in test["randinit"].split(","):
+            extra += " " + randinit_template.format(module=module, seed=test.get("seed", "1"))
+        extra = extra.strip()
     command = template.format(
         flist=os.path.abspath(test["flist"]),
         top=test["top"],
         seed=test.get("seed", "1"),
         defines=defines,
         args=test.get("args", ""),
-        extra=test.get("extra", ""),
+        extra=extra,
         folder=os.path.abspath(folder),
     )
     start = time.time()
@@ -74,6 +79,7 @@ def main():
     parser.add_argument("--builds", default="default,reduced")
     parser.add_argument("--only", default="")
     parser.add_argument("--timeout", type=int, default=3000)
+    parser.add_argument("--randinit-template", default="")
     options = parser.parse_args()
 
     tests = parse_list(options.list, options.builds.split(","))
@@ -85,7 +91,8 @@ def main():
 
     failed = known = passed = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        futures = [pool.submit(run_one, test, options.template, options.out, options.timeout)
+        futures = [pool.submit(run_one, test, options.template, options.out, options.timeout,
+                               options.randinit_template)
                    for test in tests]
         for future in concurrent.futures.as_completed(futures):
             tag, ok, status, elapsed, perf, log_path, known_reason = future.result()

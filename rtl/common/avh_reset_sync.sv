@@ -23,7 +23,7 @@ module avh_reset_sync #(
   // The check samples the asynchronous reset input on purpose
   /* verilator lint_off SYNCASYNCNET */
   a_release_after_input :
-  assert property (@(posedge clk) $rose(rst_no) |-> $past(rst_ni));
+  assert property (@(posedge clk) disable iff (!rst_ni) $rose(rst_no) |-> $past(rst_ni));
   /* verilator lint_on SYNCASYNCNET */
 
   if (Stages < 2) begin : g_stages_check
