@@ -39,7 +39,7 @@ UNITS = [
     ("avh_build_", "build engine"), ("avh_probe_", "probe engine"),
     ("avh_router", "router"), ("avh_ingress", "ingress"), ("avh_hash_mix", "ingress"),
     ("avh_result_collector", "collector"), ("avh_control", "control"),
-    ("avh_csr", "control"), ("avh_job_counters", "control"), ("avh_bloom", "bloom"),
+    ("avh_csr", "control"), ("avh_job_counters", "control"), ("avh_err_capture", "control"), ("avh_bloom", "bloom"),
     ("avh_predicate", "predicate"), ("avh_channel", "channel"), ("avh_port_mux", "channel"),
 ]
 

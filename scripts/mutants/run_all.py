@@ -1,0 +1,66 @@
+#!/usr/bin/env python3
+"""Runs every mutant of the table against its catching tests, in parallel."""
+import argparse
+import concurrent.futures
+import csv
+import os
+import shlex
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+MAX_WAIVED = 2
+
+
+def run_row(row, options):
+    tests = row["catching_test"].split(",")
+    pattern = "^(" + "|".join(tests) + ")$"
+    test = ["python3", "dv/regress.py", "--list", "dv/tests/regress.list", "--only", pattern,
+            "--builds", "default", "--jobs", "1", "--out", "build/mutant",
+            "--template", options.template]
+    command = ["bash", os.path.join(HERE, "run.sh"), row["id"], options.out,
+               "--build", "true", "--"] + test
+    result = subprocess.run(command, capture_output=True, text=True)
+    words = result.stdout.split()
+    outcome = words[-1] if result.returncode == 0 and words else "error"
+    return row, outcome, result.stdout.strip() + result.stderr.strip()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
+    parser.add_argument("--template", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    options = parser.parse_args()
+    options.out = os.path.abspath(options.out)
+
+    with open(options.table) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    missing = [row["id"] for row in rows if not row["catching_test"]]
+    if missing:
+        sys.exit(f"no catching test named for {' '.join(missing)}")
+
+    survivors, waived, broken = [], [], []
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        for row, outcome, text in pool.map(lambda row: run_row(row, options), rows):
+            print(f"{row['id']} {row['unit']:<13} {outcome:<11} {row['file']}:{row['line']}")
+            if outcome == "killed":
+                continue
+            if outcome == "survived" and row.get("waiver"):
+                waived.append(row["id"])
+            elif outcome == "survived":
+                survivors.append(row["id"])
+            else:
+                broken.append(row["id"])
+                print("  " + text.replace("\n", "\n  "))
+    killed = len(rows) - len(survivors) - len(waived) - len(broken)
+    print(f"{killed} killed, {len(waived)} waived, {len(survivors)} survived, "
+          f"{len(broken)} did not run, of {len(rows)}")
+    if survivors or broken or len(waived) > MAX_WAIVED:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
