@@ -26,6 +26,10 @@ SIM_RUN = $(POPPY) sim -F $(1) --top $(2) --seed $(3) \
 # fields in braces and checks the PASS line itself.
 SIM_TEMPLATE = $(POPPY) sim -F {flist} --top {top} --seed {seed} {defines} {args} {extra}
 
+# Compile and elaborate only, with the same fields, to tell a build error from
+# a failing test.
+SIM_ELAB_TEMPLATE = $(POPPY) elab -F {flist} --top {top} {defines} {args}
+
 # $(call SIM_RANDOM_INIT,MODULE,SEED): options that start every register of
 # MODULE from values drawn from SEED, for {extra} of the template.
 SIM_RANDOM_INIT = --two-state=random:$(2) --two-state-module $(1)
