@@ -91,18 +91,30 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--out", type=Path, default=Path(__file__).with_name("mutants.tsv"))
     parser.add_argument("--seed", default="artvin-hj mutants")
-    parser.add_argument("--force", action="store_true")
+    parser.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
+    parser.add_argument("--kind", choices=["control", "datapath"], default=None)
     options = parser.parse_args()
-    if options.out.exists() and not options.force:
-        sys.exit(f"{options.out} exists: the lines are drawn once")
+    existing = []
+    if options.out.exists() and not options.add:
+        sys.exit(f"{options.out} exists: the lines are drawn once (use --add to draw more rows)")
+    if options.add:
+        existing = options.out.read_text().splitlines()
+        used = {tuple(line.split("\t")[1:3]) for line in existing[1:]}
+        options.count = options.add
 
     pool = candidates(options.files)
+    if options.add:
+        pool = [line for line in pool if (str(line[1]), str(line[2])) not in used]
+        options.seed += f" add {len(existing) - 1}"
     rows = []
     with tempfile.TemporaryDirectory() as folder:
         source = Path(folder) / "random"
         source.write_text((options.seed + "\n") * 100000)
-        for kind, share in (("control", options.count // 2),
-                            ("datapath", options.count - options.count // 2)):
+        shares = (("control", options.count // 2),
+                  ("datapath", options.count - options.count // 2))
+        if options.kind:
+            shares = ((options.kind, options.count),)
+        for kind, share in shares:
             keys = [f"{index}" for index, line in enumerate(pool) if line[0] == kind]
             if len(keys) < share:
                 sys.exit(f"only {len(keys)} {kind} lines to draw from")
@@ -111,11 +123,15 @@ def main():
                                    capture_output=True, check=True).stdout.split()
             rows += [pool[int(index)] for index in drawn]
 
-    with options.out.open("w") as table:
-        table.write("id\tfile\tline\tunit\tkind\toperator\told\tnew\tcatching_test\n")
-        for number, (kind, path, line, old, operator, new) in enumerate(rows, 1):
+    first = 1
+    with options.out.open("a" if options.add else "w") as table:
+        if options.add:
+            first = int(existing[-1].split("\t")[0][1:]) + 1
+        else:
+            table.write("id\tfile\tline\tunit\tkind\toperator\told\tnew\tcatching_test\twaiver\n")
+        for number, (kind, path, line, old, operator, new) in enumerate(rows, first):
             table.write(f"m{number:02d}\t{path}\t{line}\t{unit_of(path)}\t{kind}\t{operator}\t"
-                        f"{old.strip()}\t{new.strip()}\t\n")
+                        f"{old.strip()}\t{new.strip()}\t\t\n")
     print(f"{len(rows)} mutants written to {options.out}")
 
 

@@ -6,4 +6,4 @@
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	python3 scripts/mutants/run_all.py --out $(BUILD)/mutants --jobs $(JOBS) \
-	  --template '$(SIM_TEMPLATE)'
+	  --template '$(SIM_TEMPLATE)' --elab-template '$(SIM_ELAB_TEMPLATE)'

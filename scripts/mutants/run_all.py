@@ -11,6 +11,21 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 MAX_WAIVED = 2
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from regress import parse_list  # noqa: E402
+
+
+def build_command(tests, options):
+    """Elaboration of every catching test, so a build error is told apart."""
+    entries = {test["name"]: test for test in
+               parse_list(os.path.join(ROOT, "dv/tests/regress.list"), ["default"])}
+    steps = []
+    for name in tests:
+        test = entries[name]
+        steps.append(options.elab_template.format(
+            flist=test["flist"], top=test["top"], defines=test.get("defines", ""),
+            args=test.get("args", "")))
+    return " && ".join(steps)
 
 
 def run_row(row, options):
@@ -20,7 +35,7 @@ def run_row(row, options):
             "--builds", "default", "--jobs", "1", "--out", "build/mutant",
             "--template", options.template]
     command = ["bash", os.path.join(HERE, "run.sh"), row["id"], options.out,
-               "--build", "true", "--"] + test
+               "--build", build_command(tests, options), "--"] + test
     result = subprocess.run(command, capture_output=True, text=True)
     words = result.stdout.split()
     outcome = words[-1] if result.returncode == 0 and words else "error"
@@ -31,6 +46,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     parser.add_argument("--template", required=True)
+    parser.add_argument("--elab-template", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     options = parser.parse_args()
