@@ -19,6 +19,7 @@ module avh_build_apply
     input  logic          [  IndexW-1:0] home_index,   // bucket index of entry
     output logic                         busy,
     output logic          [    EntW-1:0] entry,
+    output logic          [ Entries-1:0] entry_hot,    // entry as a one-hot vector
     output logic                         pop,
     input  logic          [  TupleW-1:0] pop_tuple,
     input  logic          [    TagW-1:0] pop_tag,
@@ -54,6 +55,7 @@ module avh_build_apply
 
   apply_state_e                state_q;
   logic         [    EntW-1:0] entry_q;
+  logic         [ Entries-1:0] entry_hot_q;
   logic                        poison_q;
   logic         [ BudgetW-1:0] pops_q;
   logic                        dirty_q;
@@ -88,14 +90,17 @@ module avh_build_apply
 
   assign busy = (state_q != ApIdle);
   assign entry = entry_q;
+  assign entry_hot = entry_hot_q;
   assign bump = bump_q;
 
   // ENTRY PICK
   assign can_grant = !stop && ((state_q == ApIdle) || store_done);
-  assign granted = can_grant && (|eligible);
+  assign granted = can_grant && (|grant);
 
+  // Sessions are at least four cycles apart, so a grant from registers loses nothing
   avh_rr_arb #(
-      .N(Entries)
+      .N         (Entries),
+      .Registered(1'b1)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -138,10 +143,10 @@ module avh_build_apply
   end
 
   // POP AND SESSION END
-  assign pop = ((state_q == ApFetch) || (state_q == ApRun)) && nonempty[entry_q] && !stop &&
+  assign pop = ((state_q == ApFetch) || (state_q == ApRun)) && |(nonempty & entry_hot_q) && !stop &&
       (pops_q != BudgetW'(Budget)) && !stall;
   assign run_end = (state_q == ApRun) && !pop && !stall &&
-      (stop || (pops_q == BudgetW'(Budget)) || !(nonempty[entry_q] || refill[entry_q]));
+      (stop || (pops_q == BudgetW'(Budget)) || !(|((nonempty | refill) & entry_hot_q)));
 
   assign store_needed = dirty_q && !poison_q;
   assign store_fire = (state_q == ApStore) && store_needed && wr_ready;
@@ -177,6 +182,7 @@ module avh_build_apply
     if (!rst_n) begin
       state_q       <= ApIdle;
       entry_q       <= '0;
+      entry_hot_q   <= Entries'(1);
       poison_q      <= 1'b0;
       pops_q        <= '0;
       dirty_q       <= 1'b0;
@@ -209,11 +215,12 @@ module avh_build_apply
         default: ;
       endcase
       if (granted) begin
-        state_q  <= ApLoad;
-        entry_q  <= grant_entry;
+        state_q <= ApLoad;
+        entry_q <= grant_entry;
+        entry_hot_q <= grant;
         poison_q <= |(grant & poisoned);
-        pops_q   <= '0;
-        dirty_q  <= 1'b0;
+        pops_q <= '0;
+        dirty_q <= 1'b0;
       end
     end
   end
@@ -230,43 +237,112 @@ module avh_build_apply
     end
   end
 
-  // HOME ADDRESS (two stages; a session spends at least three cycles before its store)
+  // HOME ADDRESS
+  // Three stages: the index, the add of its low half with the carry out, then
+  // the high half and the bits above. The index holds while the entry does, and
+  // a session spends at least four cycles before its store.
+  localparam int unsigned LowW = IndexW / 2;
+  localparam int unsigned MidW = IndexW - LowW;
+  localparam int unsigned HighW = AxiAddrW - BucketAddrLsb - IndexW;
+
+  logic [LowW-1:0] home_low_q;
+  logic            home_carry_q;
+  logic [MidW-1:0] home_mid;
+  logic            mid_carry;
+
+  assign {mid_carry, home_mid} = {1'b0, chan_cfg.table_base[BucketAddrLsb+LowW+:MidW]} +
+      {1'b0, index_q[IndexW-1-:MidW]} + {{MidW{1'b0}}, home_carry_q};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      index_q     <= '0;
-      home_addr_q <= '0;
+      index_q      <= '0;
+      home_low_q   <= '0;
+      home_carry_q <= 1'b0;
+      home_addr_q  <= '0;
     end else begin
-      index_q     <= home_index;
-      home_addr_q <= chan_cfg.table_base + (AxiAddrW'(index_q) << BucketAddrLsb);
+      index_q <= home_index;
+      {home_carry_q, home_low_q} <= {1'b0, chan_cfg.table_base[BucketAddrLsb+:LowW]} +
+          {1'b0, index_q[LowW-1:0]};
+      home_addr_q <= {
+        chan_cfg.table_base[AxiAddrW-1-:HighW] + {{(HighW - 1) {1'b0}}, mid_carry},
+        home_mid,
+        home_low_q,
+        BucketAddrLsb'(0)
+      };
     end
   end
 
   // OVERFLOW BUMP POINTER
-  logic [AxiAddrW:0] region;  // size of the overflow region, negative when empty
+  // The size of the region is worked out over two stages from the bounds and
+  // loaded two cycles after the phase start, long before the first spill can
+  // come. A spill moves the pointer a cycle later, from registers; spills are
+  // at least three cycles apart.
+  localparam int unsigned RegionLowW = RoomW / 2;
+  localparam int unsigned RegionHighW = RoomW - RegionLowW;
 
-  assign region = {1'b0, chan_cfg.ovf_limit} - {1'b0, chan_cfg.ovf_base};
+  logic [ RegionLowW-1:0] region_low_q;
+  logic                   region_borrow_q;
+  logic [RegionHighW-1:0] limit_high_q;
+  logic [RegionHighW-1:0] base_high_q;
+  logic [  RegionHighW:0] region_high;
+  logic [      RoomW-1:0] room_init_q;  // zero for an empty region
+  logic                   spill_q;
+  logic [            1:0] room_load_q;  // phase start, delayed until the region is known
+
+  assign region_high = {1'b0, limit_high_q} - {1'b0, base_high_q} - (RegionHighW + 1)'(region_borrow_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bump_q <= '0;
-      room_q <= '0;
-    end else if (phase_start) begin
-      bump_q <= chan_cfg.ovf_base;
-      room_q <= region[AxiAddrW] ? '0 : RoomW'(region[AxiAddrW-1:BucketAddrLsb]);
-    end else if (spill) begin
-      bump_q <= bump_q + AxiAddrW'(BucketBytes);
-      room_q <= room_q - 1'b1;
+      region_low_q    <= '0;
+      region_borrow_q <= 1'b0;
+      limit_high_q    <= '0;
+      base_high_q     <= '0;
+      room_init_q     <= '0;
+    end else begin
+      {region_borrow_q, region_low_q} <=
+          {1'b0, chan_cfg.ovf_limit[BucketAddrLsb+:RegionLowW]} -
+          {1'b0, chan_cfg.ovf_base[BucketAddrLsb+:RegionLowW]};
+      limit_high_q <= chan_cfg.ovf_limit[AxiAddrW-1-:RegionHighW];
+      base_high_q <= chan_cfg.ovf_base[AxiAddrW-1-:RegionHighW];
+      room_init_q <= region_high[RegionHighW] ? '0 : {region_high[RegionHighW-1:0], region_low_q};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_q     <= 1'b0;
+      room_load_q <= '0;
+      bump_q      <= '0;
+      room_q      <= '0;
+    end else begin
+      spill_q     <= spill && !phase_start;
+      room_load_q <= {room_load_q[0], phase_start};
+      if (phase_start) begin
+        bump_q <= chan_cfg.ovf_base;
+      end else if (spill_q) begin
+        bump_q <= bump_q + AxiAddrW'(BucketBytes);
+      end
+      if (room_load_q[1]) begin
+        room_q <= room_init_q;
+      end else if (spill_q) begin
+        room_q <= room_q - 1'b1;
+      end
     end
   end
 
   // ASSERTIONS
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use
   /* verilator lint_off SYNCASYNCNET */
-  // The home address is two cycles behind the entry
+  // The home address is three cycles behind the entry
   a_store_address_settled :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == ApStore |-> entry_q == $past(
-      entry_q, 2
+      entry_q, 3
   ));
+  a_no_spill_before_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (room_load_q != '0) |-> !blocked && !tuple_valid_q);
+  a_spills_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) spill |=> !spill);
   a_tuple_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) tuple_valid_q |-> state_q == ApRun);
   a_hold_has_tuple :

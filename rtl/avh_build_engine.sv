@@ -39,30 +39,75 @@ module avh_build_engine
     logic [AxiAddrW-1:0] addr;
   } ar_entry_t;
 
-  function automatic logic [Entries-1:0] lowest(input logic [Entries-1:0] bits);
-    logic seen;
-    seen = 1'b0;
-    for (int e = 0; e < Entries; e++) begin
-      lowest[e] = bits[e] && !seen;
-      seen |= bits[e];
+
+  // JOB INPUTS
+  // Stop, the phase start, the epoch and the channel's bounds reach every channel
+  // over long wires, so they are registered here before any logic. The engine
+  // then follows them a cycle late: the channel already holds its input under
+  // stop, and no entry reaches it in the cycle after a phase start.
+  logic                       stop_q;
+  logic                       phase_start_q;
+  logic          [EpochW-1:0] epoch_q;
+  avh_chan_cfg_t              chan_cfg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_q        <= 1'b0;
+      phase_start_q <= 1'b0;
+      epoch_q       <= '0;
+      chan_cfg_q    <= '0;
+    end else begin
+      stop_q        <= stop;
+      phase_start_q <= phase_start;
+      epoch_q       <= epoch;
+      chan_cfg_q    <= chan_cfg;
     end
+  end
+
+  // BUCKET ADDRESS
+  // The home address, table base plus 64 times the index, is added in two
+  // stages so that no carry runs through more than the upper half of the index
+  // and the bits above it in one cycle.
+  localparam int unsigned LowW = IndexW / 2;
+  localparam int unsigned MidW = IndexW - LowW;
+  localparam int unsigned HighW = AxiAddrW - BucketAddrLsb - IndexW;
+
+  typedef struct packed {
+    logic            carry;
+    logic [LowW-1:0] low;
+  } addr_low_t;
+
+  function automatic addr_low_t add_low(input logic [LowW-1:0] base, input logic [LowW-1:0] index);
+    addr_low_t result;
+    {result.carry, result.low} = {1'b0, base} + {1'b0, index};
+    return result;
   endfunction
 
-  function automatic logic [EntW-1:0] encode(input logic [Entries-1:0] onehot);
-    encode = '0;
-    for (int e = 0; e < Entries; e++) begin
-      encode |= onehot[e] ? EntW'(e) : '0;
-    end
+  function automatic logic [AxiAddrW-1:0] add_high(
+      input logic [HighW+MidW-1:0] base, input logic [MidW-1:0] index, input addr_low_t part);
+    logic [ MidW-1:0] mid;
+    logic             carry;
+    logic [HighW-1:0] high;
+    {carry, mid} = {1'b0, base[MidW-1:0]} + {1'b0, index} + {{MidW{1'b0}}, part.carry};
+    high = base[HighW+MidW-1:MidW] + {{(HighW - 1) {1'b0}}, carry};
+    return {high, mid, part.low, BucketAddrLsb'(0)};
   endfunction
+
+  logic [LowW-1:0] base_low;
+  logic [HighW+MidW-1:0] base_high;
+
+  assign base_low  = chan_cfg_q.table_base[BucketAddrLsb+:LowW];
+  assign base_high = chan_cfg_q.table_base[AxiAddrW-1:BucketAddrLsb+LowW];
 
   // ENTRY TABLE STATE
   logic [Entries-1:0] ent_valid_q;
   logic [Entries-1:0] ent_sent_q;  // read presented on AR
   logic [Entries-1:0] ent_done_q;  // read complete or cancelled
   logic [Entries-1:0] ent_poison_q;  // read failed or cancelled: never applied
-  logic [Entries-1:0] ent_beat_q;  // next read beat is beat 1
+  logic [Entries-1:0] ent_beat_q;  // next read beat is beat 1, for the checks
   logic [Entries-1:0] ent_rerr_q;  // an earlier beat of the read failed
   logic [Entries-1:0] ent_free;
+  logic [Entries-1:0] ent_free_bits;  // not in use
 
   logic [IndexW-1:0] ent_index_q[Entries];  // bucket index
 
@@ -74,6 +119,7 @@ module avh_build_engine
   logic [TagW-1:0] pop_tag;
   logic apply_busy;
   logic [EntW-1:0] apply_entry;
+  logic [Entries-1:0] apply_entry_hot;
   logic apply_pop;
   logic ram_load;
   logic ram_store;
@@ -95,11 +141,85 @@ module avh_build_engine
   logic [TagW-1:0] apply_finish_tag;
   logic batch_owed;
 
+  // FREE ENTRY CANDIDATES
+  logic act_alloc;
+  logic [Entries-1:0] alloc_sel;
+  logic [EntW-1:0] alloc_entry;
+  logic alloc_avail;
+
+  assign ent_free_bits = ~ent_valid_q;
+
+  // Each group of 16 entries keeps a free entry picked a cycle ahead from
+  // registers, other than the one it holds, and moves on when it is used.
+  localparam int unsigned CandGroupW = (Entries < 16) ? Entries : 16;
+  localparam int unsigned CandGroups = Entries / CandGroupW;
+  localparam int unsigned CandLowW = $clog2(CandGroupW);
+
+  function automatic logic [CandGroupW-1:0] lowest_in_group(input logic [CandGroupW-1:0] bits);
+    logic [CandGroupW-1:0] below;
+    below = bits << 1;
+    for (int unsigned d = 1; d < CandGroupW; d <<= 1) begin
+      below |= below << d;
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [CandLowW-1:0] encode_in_group(input logic [CandGroupW-1:0] onehot);
+    logic [CandLowW-1:0] index;
+    index = '0;
+    for (int unsigned i = 0; i < CandGroupW; i++) begin
+      index |= onehot[i] ? CandLowW'(i) : '0;
+    end
+    return index;
+  endfunction
+
+  logic [CandGroupW-1:0] cand_hot_q[CandGroups];
+  logic [CandLowW-1:0] cand_low_q[CandGroups];
+  logic [CandGroups-1:0] cand_valid_q;
+  logic [CandGroups-1:0] cand_first;  // the first group with a candidate gives the entry
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    alloc_entry = '0;
+    for (int unsigned g = 0; g < CandGroups; g++) begin
+      cand_first[g] = cand_valid_q[g] && !seen;
+      seen |= cand_valid_q[g];
+      alloc_entry |= cand_first[g] ? (EntW'(g * CandGroupW) | EntW'(cand_low_q[g])) : '0;
+    end
+  end
+
+  assign alloc_avail = |cand_valid_q;
+
+  always_comb begin
+    for (int unsigned g = 0; g < CandGroups; g++) begin
+      alloc_sel[g*CandGroupW+:CandGroupW] = cand_first[g] ? cand_hot_q[g] : '0;
+    end
+  end
+
+  for (genvar g = 0; g < CandGroups; g++) begin : g_cand
+    logic [CandGroupW-1:0] pick;
+
+    assign pick = lowest_in_group(ent_free_bits[g*CandGroupW+:CandGroupW] & ~cand_hot_q[g]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cand_hot_q[g]   <= '0;
+        cand_low_q[g]   <= '0;
+        cand_valid_q[g] <= 1'b0;
+      end else if ((act_alloc && cand_first[g]) || !cand_valid_q[g]) begin
+        cand_hot_q[g]   <= pick;
+        cand_low_q[g]   <= encode_in_group(pick);
+        cand_valid_q[g] <= (pick != '0);
+      end
+    end
+  end
+
   // COMPARE STAGE
   logic cmp_valid_q;
   avh_entry_t cmp_entry_q;
   logic [Entries-1:0] cmp_hit;
-  logic [AxiAddrW-1:0] cmp_addr;
+  addr_low_t cmp_addr;
   logic cmp_advance;
 
   for (genvar e = 0; e < Entries; e++) begin : g_compare
@@ -107,34 +227,30 @@ module avh_build_engine
         (ent_index_q[e] == cmp_entry_q.index);
   end
 
-  assign cmp_addr = chan_cfg.table_base + (AxiAddrW'(cmp_entry_q.index) << BucketAddrLsb);
+  assign cmp_addr = add_low(base_low, cmp_entry_q.index[LowW-1:0]);
 
   // ACT STAGE
-  logic                      act_valid_q;
+  logic                     act_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the Bloom absent flag has no use in the build
-  avh_entry_t                act_entry_q;
+  avh_entry_t               act_entry_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [ Entries-1:0] act_hit_q;
-  logic       [AxiAddrW-1:0] act_addr_q;
-  logic                      act_miss;
-  logic                      act_go;
-  logic                      act_append;
-  logic                      act_alloc;
-  logic       [ Entries-1:0] alloc_sel;
-  logic                      alloc_avail;
-  logic       [ Entries-1:0] append_sel;
-  logic                      bypass;
-  logic                      ar_in_ready;
-  logic                      alive_q;  // out of reset: no input is taken before
+  logic       [Entries-1:0] act_hit_q;
+  logic                     act_miss_q;
+  addr_low_t                act_addr_q;
+  logic                     act_miss;
+  logic                     act_go;
+  logic                     act_append;
+  logic       [Entries-1:0] append_sel;
+  logic                     bypass;
+  logic                     ar_in_ready;
+  logic                     alive_q;  // out of reset: no input is taken before
 
-  assign alloc_sel = lowest(~ent_valid_q);
-  assign alloc_avail = !(&ent_valid_q);
-  assign act_miss = (act_hit_q == '0);
+  assign act_miss = act_miss_q;
 
   // Under stop every entry is taken and dropped
-  assign act_go = act_valid_q && (stop || act_entry_q.token ||
+  assign act_go = act_valid_q && (stop_q || act_entry_q.token ||
       (slot_avail && (!act_miss || (alloc_avail && ar_in_ready))));
-  assign act_append = act_go && !stop && !act_entry_q.token;
+  assign act_append = act_go && !stop_q && !act_entry_q.token;
   assign act_alloc = act_append && act_miss;
   assign append_sel = act_miss ? alloc_sel : act_hit_q;
 
@@ -171,6 +287,7 @@ module avh_build_engine
     if (cmp_advance) begin
       act_entry_q <= cmp_entry_q;
       act_hit_q   <= cmp_hit | (bypass ? alloc_sel : '0);
+      act_miss_q  <= (cmp_hit == '0) && !bypass;
       act_addr_q  <= cmp_addr;
     end
   end
@@ -184,8 +301,8 @@ module avh_build_engine
   avh_axi_ax_t ar_q;
   logic        ar_fire;
 
-  assign arq_in.id   = encode(alloc_sel);
-  assign arq_in.addr = act_addr_q;
+  assign arq_in.id   = alloc_entry;
+  assign arq_in.addr = add_high(base_high, act_entry_q.index[IndexW-1:LowW], act_addr_q);
 
   // Reads not yet presented are dropped at a stop
   avh_fifo #(
@@ -194,7 +311,7 @@ module avh_build_engine
   ) u_ar_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (stop),
+      .flush    (stop_q),
       .in_valid (act_alloc),
       .in_data  (arq_in),
       .in_ready (ar_in_ready),
@@ -207,7 +324,7 @@ module avh_build_engine
   );
 
   assign ar_fire = ar_valid_q && axi_rsp.ar_ready;
-  assign ar_load = arq_valid && !stop && (!ar_valid_q || axi_rsp.ar_ready);
+  assign ar_load = arq_valid && !stop_q && (!ar_valid_q || axi_rsp.ar_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,16 +359,41 @@ module avh_build_engine
   assign r_ready = !(ram_load || ram_store);
   assign r_fire  = axi_rsp.r_valid && r_ready;
   assign r_entry = axi_rsp.r.id[EntW-1:0];
-  assign r_beat  = ent_beat_q[r_entry];
+  assign r_beat  = axi_rsp.r.last;
   assign r_error = axi_rsp.r.resp[1];
 
+  // The beat goes into the bucket RAM at once. Its bookkeeping waits a cycle in
+  // registers, off the port timing; nothing reads an entry's flags for its
+  // read before the read is done.
+  logic            r_fire_q;
+  logic [EntW-1:0] r_entry_q;
+  logic            r_last_q;
+  logic            r_error_q;
+  logic            r_dec_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_fire_q  <= 1'b0;
+      r_entry_q <= '0;
+      r_last_q  <= 1'b0;
+      r_error_q <= 1'b0;
+      r_dec_q   <= 1'b0;
+    end else begin
+      r_fire_q  <= r_fire;
+      r_entry_q <= r_entry;
+      r_last_q  <= r_beat;
+      r_error_q <= r_error;
+      r_dec_q   <= (axi_rsp.r.resp == AxiRespDecErr);
+    end
+  end
+
   // A header of another epoch reads as an empty bucket
-  assign r_hdr   = axi_rsp.r.data[0+:$bits(avh_bucket_hdr_t)];
+  assign r_hdr = axi_rsp.r.data[0+:$bits(avh_bucket_hdr_t)];
 
   always_comb begin
     r_hdr_clean       = '0;
-    r_hdr_clean.epoch = epoch;
-    if (r_hdr.epoch == epoch) begin
+    r_hdr_clean.epoch = epoch_q;
+    if (r_hdr.epoch == epoch_q) begin
       r_hdr_clean.count      = r_hdr.count;
       r_hdr_clean.next_valid = r_hdr.next_valid;
       r_hdr_clean.next       = r_hdr.next;
@@ -280,7 +422,7 @@ module avh_build_engine
   logic [Entries-1:0] applying;
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry
-    assign applying[e] = apply_busy && (apply_entry == EntW'(e));
+    assign applying[e] = apply_busy && apply_entry_hot[e];
     assign cmp_block[e] = (cmp_valid_q && cmp_hit[e]) || (act_valid_q && act_hit_q[e]);
 
     // Freed only when nothing refers to it and every write has its B response
@@ -311,17 +453,17 @@ module avh_build_engine
         if (ar_load && (arq_head.id == EntW'(e))) begin
           ent_sent_q[e] <= 1'b1;
         end
-        if (r_fire && (r_entry == EntW'(e))) begin
+        if (r_fire_q && (r_entry_q == EntW'(e))) begin
           ent_beat_q[e] <= !ent_beat_q[e];
-          if (ent_beat_q[e]) begin
+          if (r_last_q) begin
             ent_done_q[e]   <= 1'b1;
-            ent_poison_q[e] <= ent_rerr_q[e] || r_error;
+            ent_poison_q[e] <= ent_rerr_q[e] || r_error_q;
             ent_rerr_q[e]   <= 1'b0;
           end else begin
-            ent_rerr_q[e] <= r_error;
+            ent_rerr_q[e] <= r_error_q;
           end
         end
-        if (stop && ent_valid_q[e] && !ent_sent_q[e] && !ent_done_q[e]) begin
+        if (stop_q && ent_valid_q[e] && !ent_sent_q[e] && !ent_done_q[e]) begin
           ent_done_q[e]   <= 1'b1;
           ent_poison_q[e] <= 1'b1;
         end
@@ -335,14 +477,14 @@ module avh_build_engine
   ) u_pending (
       .clk         (clk),
       .rst_n       (rst_n),
-      .flush       (stop),
+      .flush       (stop_q),
       .append      (act_append),
       .append_sel  (append_sel),
       .append_tuple({act_entry_q.payload, act_entry_q.key}),
       .append_tag  (act_entry_q.tag),
       .slot_avail  (slot_avail),
       .pop         (apply_pop),
-      .pop_entry   (apply_entry),
+      .pop_sel     (apply_entry_hot),
       .pop_tuple   (pop_tuple),
       .pop_tag     (pop_tag),
       .nonempty    (pend_nonempty),
@@ -363,10 +505,10 @@ module avh_build_engine
   ) u_apply (
       .clk        (clk),
       .rst_n      (rst_n),
-      .stop       (stop),
-      .phase_start(phase_start),
-      .epoch      (epoch),
-      .chan_cfg   (chan_cfg),
+      .stop       (stop_q),
+      .phase_start(phase_start_q),
+      .epoch      (epoch_q),
+      .chan_cfg   (chan_cfg_q),
       .eligible   (eligible),
       .poisoned   (ent_poison_q),
       .nonempty   (pend_nonempty),
@@ -374,6 +516,7 @@ module avh_build_engine
       .home_index (apply_index),
       .busy       (apply_busy),
       .entry      (apply_entry),
+      .entry_hot  (apply_entry_hot),
       .pop        (apply_pop),
       .pop_tuple  (pop_tuple),
       .pop_tag    (pop_tag),
@@ -444,10 +587,11 @@ module avh_build_engine
   ) u_batch (
       .clk            (clk),
       .rst_n          (rst_n),
-      .clear          (phase_start || stop),
+      .clear          (phase_start_q || stop_q),
+      .quiet          (stop),
       .take           (act_append),
       .take_tag       (act_entry_q.tag),
-      .mark_end       (act_go && !stop && act_entry_q.batch_end),
+      .mark_end       (act_go && !stop_q && act_entry_q.batch_end),
       .finish         (apply_finish),
       .finish_tag     (apply_finish_tag),
       .finish_inserted(apply_inserted),
@@ -458,31 +602,57 @@ module avh_build_engine
   );
 
   // ERRORS (captured, then one reported per cycle)
-  logic                  rd_err_q;
-  avh_err_e              rd_err_code_q;
-  logic     [IndexW-1:0] rd_err_index_q;
-  logic                  ovf_err_q;
-  logic     [       1:0] err_count;
-  avh_err_t              err_q;
+  // Every source waits one more stage, where the low part of the read error's
+  // bucket address is added, so the sources keep their order.
+  logic                     rd_err_q;
+  avh_err_e                 rd_err_code_q;
+  logic      [  IndexW-1:0] rd_err_index_q;
+  logic                     ovf_err_q;
+  logic                     rd_err_d_q;
+  avh_err_e                 rd_err_code_d_q;
+  addr_low_t                rd_err_addr_d_q;
+  logic      [    MidW-1:0] rd_err_index_d_q;
+  logic                     wr_err_d_q;
+  avh_err_e                 wr_err_code_d_q;
+  logic      [AxiAddrW-1:0] wr_err_addr_d_q;
+  logic                     ovf_err_d_q;
+  logic      [         1:0] err_count;
+  avh_err_t                 err_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_err_q       <= 1'b0;
-      rd_err_code_q  <= ErrNone;
-      rd_err_index_q <= '0;
-      ovf_err_q      <= 1'b0;
+      rd_err_q         <= 1'b0;
+      rd_err_code_q    <= ErrNone;
+      rd_err_index_q   <= '0;
+      ovf_err_q        <= 1'b0;
+      rd_err_d_q       <= 1'b0;
+      rd_err_code_d_q  <= ErrNone;
+      rd_err_addr_d_q  <= '0;
+      rd_err_index_d_q <= '0;
+      wr_err_d_q       <= 1'b0;
+      wr_err_code_d_q  <= ErrNone;
+      wr_err_addr_d_q  <= '0;
+      ovf_err_d_q      <= 1'b0;
     end else begin
       // One report per read, at its first failing beat
-      rd_err_q  <= r_fire && r_error && !ent_rerr_q[r_entry];
+      rd_err_q  <= r_fire_q && r_error_q && !ent_rerr_q[r_entry_q];
       ovf_err_q <= apply_overflow;
-      if (r_fire && r_error) begin
-        rd_err_code_q  <= (axi_rsp.r.resp == AxiRespDecErr) ? ErrReadDec : ErrReadSlv;
-        rd_err_index_q <= ent_index_q[r_entry];
+      if (r_fire_q && r_error_q) begin
+        rd_err_code_q  <= r_dec_q ? ErrReadDec : ErrReadSlv;
+        rd_err_index_q <= ent_index_q[r_entry_q];
       end
+      rd_err_d_q <= rd_err_q;
+      rd_err_code_d_q <= rd_err_code_q;
+      rd_err_addr_d_q <= add_low(base_low, rd_err_index_q[LowW-1:0]);
+      rd_err_index_d_q <= rd_err_index_q[IndexW-1:LowW];
+      wr_err_d_q <= wr_err_valid;
+      wr_err_code_d_q <= wr_err_code;
+      wr_err_addr_d_q <= wr_err_addr;
+      ovf_err_d_q <= ovf_err_q;
     end
   end
 
-  assign err_count = 2'(rd_err_q) + 2'(wr_err_valid) + 2'(ovf_err_q);
+  assign err_count = 2'(rd_err_d_q) + 2'(wr_err_d_q) + 2'(ovf_err_d_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -490,15 +660,15 @@ module avh_build_engine
     end else begin
       err_q.valid <= (err_count != '0);
       err_q.extra <= (err_count != '0) ? err_count - 2'd1 : '0;
-      if (rd_err_q) begin
-        err_q.code <= rd_err_code_q;
-        err_q.addr <= chan_cfg.table_base + (AxiAddrW'(rd_err_index_q) << BucketAddrLsb);
-      end else if (wr_err_valid) begin
-        err_q.code <= wr_err_code;
-        err_q.addr <= wr_err_addr;
-      end else if (ovf_err_q) begin
+      if (rd_err_d_q) begin
+        err_q.code <= rd_err_code_d_q;
+        err_q.addr <= add_high(base_high, rd_err_index_d_q, rd_err_addr_d_q);
+      end else if (wr_err_d_q) begin
+        err_q.code <= wr_err_code_d_q;
+        err_q.addr <= wr_err_addr_d_q;
+      end else if (ovf_err_d_q) begin
         err_q.code <= ErrOverflow;
-        err_q.addr <= chan_cfg.ovf_limit;
+        err_q.addr <= chan_cfg_q.ovf_limit;
       end else begin
         err_q.code <= ErrNone;
         err_q.addr <= '0;
@@ -513,8 +683,8 @@ module avh_build_engine
   logic [EventW-1:0] input_dropped;
   logic [EventW-1:0] flushed;
 
-  assign input_dropped = EventW'(act_valid_q && stop && !act_entry_q.token);
-  assign flushed       = stop ? EventW'(pend_used) : '0;
+  assign input_dropped = EventW'(act_valid_q && stop_q && !act_entry_q.token);
+  assign flushed       = stop_q ? EventW'(pend_used) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -533,7 +703,8 @@ module avh_build_engine
   // IDLE
   assign idle = (ent_valid_q == '0) && (pend_used == '0) && !apply_busy && !cmp_valid_q &&
       !act_valid_q && !arq_valid && !ar_valid_q && wr_empty && !batch_owed && !rd_err_q &&
-      !ovf_err_q && !wr_err_valid && !err_q.valid && (events_q == '0);
+      !ovf_err_q && !wr_err_valid && !rd_err_d_q && !ovf_err_d_q && !wr_err_d_q &&
+      !err_q.valid && (events_q == '0);
 
   // ASSERTIONS
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use
@@ -559,17 +730,26 @@ module avh_build_engine
     end
   end
 
+  for (genvar g = 0; g < CandGroups; g++) begin : g_cand_check
+    a_candidate_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid_q[g] |-> ent_free_bits[g*CandGroupW+32'(cand_low_q[g])] &&
+        (cand_hot_q[g] == CandGroupW'(1) << cand_low_q[g]));
+  end
   a_unique_index :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate_index);
   a_hit_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) act_valid_q |-> $onehot0(act_hit_q));
+  a_miss_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_valid_q |-> act_miss_q == (act_hit_q == '0));
   a_r_id_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     axi_rsp.r_valid |-> (32'(axi_rsp.r.id) < Entries) && ent_valid_q[r_entry] &&
       ent_sent_q[r_entry] && !ent_done_q[r_entry]);
   a_r_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_rsp.r_valid |-> axi_rsp.r.last == r_beat);
+    r_fire_q |-> r_last_q == ent_beat_q[r_entry_q]);
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     axi_req.ar_valid && !axi_rsp.ar_ready |=> axi_req.ar_valid && $stable(
@@ -588,7 +768,7 @@ module avh_build_engine
   a_ram_users_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(ram_load && ram_store));
   a_no_append_under_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) stop |-> !act_append && !apply_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) stop_q |-> !act_append && !apply_pop);
   a_no_input_inactive :
   assert property (@(posedge clk) disable iff (!rst_n) !active |-> !in_ready);
 

@@ -4,7 +4,6 @@ module avh_build_pending
 #(
     parameter avh_cfg_t Cfg = AvhCfgDefault,
     localparam int unsigned Entries = Cfg.entries,
-    localparam int unsigned EntW = $clog2(Entries),
     localparam int unsigned Slots = Cfg.slots,
     localparam int unsigned SlotIdxW = $clog2(Slots),
     localparam int unsigned UsedW = $clog2(Slots + 1)
@@ -18,7 +17,7 @@ module avh_build_pending
     input  logic [   TagW-1:0] append_tag,
     output logic               slot_avail,
     input  logic               pop,
-    input  logic [   EntW-1:0] pop_entry,
+    input  logic [Entries-1:0] pop_sel,       // one-hot list to pop from
     output logic [ TupleW-1:0] pop_tuple,     // the cycle after pop
     output logic [   TagW-1:0] pop_tag,       // from the cycle after pop until the next pop
     output logic [Entries-1:0] nonempty,
@@ -42,35 +41,90 @@ module avh_build_pending
   logic [SlotIdxW-1:0] append_tail;
   logic                append_nonempty;
 
-  assign slot_avail = |free_q;
-  assign nonempty   = nonempty_q;
-  assign used       = used_q;
-  assign pop_tag    = pop_tag_q;
+  assign nonempty = nonempty_q;
+  assign used     = used_q;
+  assign pop_tag  = pop_tag_q;
 
-  // FREE SLOT PICK (lowest free slot)
+  // FREE SLOT CANDIDATES
+  // Each group of 16 slots keeps a free slot picked a cycle ahead from
+  // registers, other than the one it holds, and moves on when it is used. A
+  // wide pick from the whole buffer would not settle in a cycle.
+  localparam int unsigned CandGroupW = (Slots < 16) ? Slots : 16;
+  localparam int unsigned CandGroups = Slots / CandGroupW;
+  localparam int unsigned CandLowW = $clog2(CandGroupW);
+
+  function automatic logic [CandGroupW-1:0] lowest_in_group(input logic [CandGroupW-1:0] bits);
+    logic [CandGroupW-1:0] below;
+    below = bits << 1;
+    for (int unsigned d = 1; d < CandGroupW; d <<= 1) begin
+      below |= below << d;
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [CandLowW-1:0] encode_in_group(input logic [CandGroupW-1:0] onehot);
+    logic [CandLowW-1:0] index;
+    index = '0;
+    for (int unsigned i = 0; i < CandGroupW; i++) begin
+      index |= onehot[i] ? CandLowW'(i) : '0;
+    end
+    return index;
+  endfunction
+
+  logic [CandGroupW-1:0] cand_hot_q[CandGroups];
+  logic [CandLowW-1:0] cand_low_q[CandGroups];
+  logic [CandGroups-1:0] cand_valid_q;
+  logic [CandGroups-1:0] cand_first;  // the first group with a candidate gives the slot
+
   always_comb begin
     logic seen;
-    seen     = 1'b0;
+    seen = 1'b0;
     new_slot = '0;
-    for (int s = 0; s < Slots; s++) begin
-      new_slot |= (free_q[s] && !seen) ? SlotIdxW'(s) : '0;
-      seen |= free_q[s];
+    for (int unsigned g = 0; g < CandGroups; g++) begin
+      cand_first[g] = cand_valid_q[g] && !seen;
+      seen |= cand_valid_q[g];
+      new_slot |= cand_first[g] ? (SlotIdxW'(g * CandGroupW) | SlotIdxW'(cand_low_q[g])) : '0;
     end
   end
 
-  // LIST SELECT
-  assign pop_head = head_q[pop_entry];
-  assign pop_next = link_q[pop_head];
-  assign pop_last = (pop_head == tail_q[pop_entry]);
+  assign slot_avail = |cand_valid_q;
+
+  for (genvar g = 0; g < CandGroups; g++) begin : g_cand
+    logic [CandGroupW-1:0] pick;
+
+    assign pick = lowest_in_group(free_q[g*CandGroupW+:CandGroupW] & ~cand_hot_q[g]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cand_hot_q[g]   <= '0;
+        cand_low_q[g]   <= '0;
+        cand_valid_q[g] <= 1'b0;
+      end else if ((append && cand_first[g]) || !cand_valid_q[g]) begin
+        cand_hot_q[g]   <= pick;
+        cand_low_q[g]   <= encode_in_group(pick);
+        cand_valid_q[g] <= (pick != '0);
+      end
+    end
+  end
+
+  // LIST SELECT (one-hot AND-OR)
+  logic [SlotIdxW-1:0] pop_tail;
 
   always_comb begin
+    pop_head        = '0;
+    pop_tail        = '0;
     append_tail     = '0;
     append_nonempty = 1'b0;
     for (int e = 0; e < Entries; e++) begin
+      pop_head |= pop_sel[e] ? head_q[e] : '0;
+      pop_tail |= pop_sel[e] ? tail_q[e] : '0;
       append_tail |= append_sel[e] ? tail_q[e] : '0;
       append_nonempty |= append_sel[e] & nonempty_q[e];
     end
   end
+
+  assign pop_next = link_q[pop_head];
+  assign pop_last = (pop_head == pop_tail);
 
   // LIST HEADS AND TAILS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,7 +142,7 @@ module avh_build_pending
         logic popped;
         logic emptied;
         appended = append && append_sel[e];
-        popped   = pop && (pop_entry == EntW'(e));
+        popped   = pop && pop_sel[e];
         emptied  = popped && pop_last;
         nonempty_q[e] <= appended || (nonempty_q[e] && !emptied);
         // An append to a list that empties in the same cycle starts it afresh
@@ -157,9 +211,17 @@ module avh_build_pending
   a_append_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n) append |-> slot_avail);
   a_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> nonempty_q[pop_entry]);
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> $onehot(
+      pop_sel
+  ) && |(nonempty_q & pop_sel));
   a_flush_alone :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !append && !pop);
+  for (genvar g = 0; g < CandGroups; g++) begin : g_cand_check
+    a_candidate_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid_q[g] |-> free_q[g*CandGroupW+32'(cand_low_q[g])] &&
+        (cand_hot_q[g] == CandGroupW'(1) << cand_low_q[g]));
+  end
   a_used_matches_free :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(used_q) + 32'($countones(
       free_q

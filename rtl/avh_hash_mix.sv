@@ -11,40 +11,107 @@ module avh_hash_mix
 );
 
   localparam int unsigned Rounds = 2;
-  localparam int unsigned LimbW = 16;
-  localparam int unsigned ProductW = 2 * LimbW;
-  localparam int unsigned HalfW = HashW / 2;
-  localparam int unsigned MidW = LimbW + 2;  // three 16-bit operands
-  localparam int unsigned CarryW = MidW - LimbW;
-
-  // Partial products a[row] * m[col] with row + col <= 3 reach the low 64 bits.
-  // The four with row + col = 3 keep their low half only.
-  localparam int unsigned FullProducts = 6;
-  localparam int unsigned TopProducts = 4;
-  localparam int unsigned HighRows = 5 + TopProducts;  // operands of the high half
-  localparam int unsigned CsaInputs = 3;
-  localparam int unsigned FullRow[FullProducts] = '{0, 0, 1, 0, 1, 2};
-  localparam int unsigned FullCol[FullProducts] = '{0, 1, 0, 2, 1, 0};
-  localparam int unsigned TopRow[TopProducts] = '{0, 1, 2, 3};
-  localparam int unsigned TopCol[TopProducts] = '{3, 2, 1, 0};
+  localparam int unsigned ChunkW = 16;
+  localparam int unsigned Chunks = HashW / ChunkW;
+  localparam int unsigned ChunkSumW = ChunkW + 1;
 
   localparam logic [HashW-1:0] Multiplier[Rounds] = '{HashMul1, HashMul2};
 
   typedef struct packed {
-    logic [HalfW-1:0] carry;
-    logic [HalfW-1:0] sum;
+    logic [HashW-1:0] carry_bits;
+    logic [HashW-1:0] sum_bits;
   } csa_t;
 
-  function automatic csa_t csa(input logic [HalfW-1:0] a, input logic [HalfW-1:0] b,
-                               input logic [HalfW-1:0] c);
+  // One chunk of the sum: its value without an incoming carry, the carry it
+  // makes and whether an incoming carry passes through it
+  typedef struct packed {
+    logic [ChunkW-1:0] value;
+    logic              generate_carry;
+    logic              propagate;
+  } chunk_t;
+
+  typedef logic [2:0][HashW-1:0] rows3_t;
+
+  function automatic csa_t csa(input logic [HashW-1:0] a, input logic [HashW-1:0] b,
+                               input logic [HashW-1:0] c);
     csa_t result;
-    result.sum   = a ^ b ^ c;
-    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    result.sum_bits   = a ^ b ^ c;
+    result.carry_bits = ((a & b) | (a & c) | (b & c)) << 1;
     return result;
   endfunction
 
   function automatic logic [HashW-1:0] xorshift(input logic [HashW-1:0] value);
     return value ^ (value >> HashShift);
+  endfunction
+
+  // The multiplier in signed digits (non-adjacent form), which has about half
+  // as many nonzero digits as set bits
+  function automatic logic [HashW-1:0] signed_digits(input logic [HashW-1:0] mult,
+                                                     input logic negative);
+    logic [  HashW:0] rest;
+    logic [HashW-1:0] digits;
+    rest   = {1'b0, mult};
+    digits = '0;
+    for (int unsigned b = 0; b < HashW; b++) begin
+      if (rest[0]) begin
+        if (rest[1]) begin
+          digits[b] = negative;
+          rest      = rest + 1'b1;
+        end else begin
+          digits[b] = !negative;
+          rest      = rest - 1'b1;
+        end
+      end
+      rest = rest >> 1;
+    end
+    return digits;
+  endfunction
+
+  // Shifted copies of the value for the digits of the multiplier, reduced to
+  // three rows by levels of 3:2 compressors. A negative digit adds the inverted
+  // copy, and the ones that complete the negations form one constant row.
+  function automatic rows3_t compress(input logic [HashW-1:0] value, input logic [HashW-1:0] plus,
+                                      input logic [HashW-1:0] minus);
+    logic        [HashW-1:0] rows      [HashW+1];
+    int unsigned             count;
+    int unsigned             groups;
+    logic        [HashW-1:0] negations;
+    csa_t                    part;
+    rows3_t                  result;
+    count     = 0;
+    negations = '0;
+    for (int unsigned b = 0; b <= HashW; b++) begin
+      rows[b] = '0;
+    end
+    for (int unsigned b = 0; b < HashW; b++) begin
+      if (plus[b]) begin
+        rows[count] = value << b;
+        count++;
+      end
+      if (minus[b]) begin
+        rows[count] = ~(value << b);
+        count++;
+        negations++;
+      end
+    end
+    rows[count] = negations;
+    count++;
+    while (count > 3) begin
+      groups = count / 3;
+      for (int unsigned g = 0; g < groups; g++) begin
+        part        = csa(rows[3*g], rows[3*g+1], rows[3*g+2]);
+        rows[2*g]   = part.sum_bits;
+        rows[2*g+1] = part.carry_bits;
+      end
+      for (int unsigned k = 3 * groups; k < count; k++) begin
+        rows[k-groups] = rows[k];
+      end
+      count -= groups;
+    end
+    for (int unsigned k = 0; k < 3; k++) begin
+      result[k] = rows[k];
+    end
+    return result;
   endfunction
 
   // VALID PIPELINE
@@ -61,6 +128,10 @@ module avh_hash_mix
   assign out_valid = valid_q[HashStages-1];
 
   // ROUNDS
+  // A round multiplies by a constant in three stages: the shifted copies of the
+  // input for the digits of the multiplier, compressed to three rows; the last
+  // compressor and the sum in 16-bit chunks; the carries between the chunks and
+  // the xorshift.
   logic [HashW-1:0] round_in[Rounds];
   logic [HashW-1:0] round_out_q[Rounds];
 
@@ -69,73 +140,56 @@ module avh_hash_mix
   assign out_hash    = round_out_q[Rounds-1];
 
   for (genvar r = 0; r < Rounds; r++) begin : g_round
-    localparam logic [HashW-1:0] Mult = Multiplier[r];
+    localparam logic [HashW-1:0] Plus = signed_digits(Multiplier[r], 1'b0);
+    localparam logic [HashW-1:0] Minus = signed_digits(Multiplier[r], 1'b1);
 
-    // Stage 1: partial products
-    logic [ProductW-1:0] full_q[FullProducts];
-    logic [   LimbW-1:0] top_q [ TopProducts];
+    // Stage 1: partial products in carry-save form
+    rows3_t rows_q;
+    csa_t   product_rows;
 
-    for (genvar p = 0; p < FullProducts; p++) begin : g_full
+    always_ff @(posedge clk) begin
+      rows_q <= compress(round_in[r], Plus, Minus);
+    end
+
+    // Stage 2: last compressor level and chunk sums
+    assign product_rows = csa(rows_q[0], rows_q[1], rows_q[2]);
+
+    chunk_t chunk_q[Chunks];
+
+    for (genvar c = 0; c < Chunks; c++) begin : g_chunk
+      logic [ChunkW-1:0] sum_part;
+      logic [ChunkW-1:0] carry_part;
+      logic [ChunkSumW-1:0] chunk_sum;
+
+      assign sum_part   = product_rows.sum_bits[c*ChunkW+:ChunkW];
+      assign carry_part = product_rows.carry_bits[c*ChunkW+:ChunkW];
+      assign chunk_sum  = ChunkSumW'(sum_part) + ChunkSumW'(carry_part);
+
       always_ff @(posedge clk) begin
-        full_q[p] <= ProductW'(round_in[r][FullRow[p]*LimbW+:LimbW]) *
-            ProductW'(Mult[FullCol[p]*LimbW+:LimbW]);
+        chunk_q[c].value          <= chunk_sum[ChunkW-1:0];
+        chunk_q[c].generate_carry <= chunk_sum[ChunkW];
+        chunk_q[c].propagate      <= &chunk_sum[ChunkW-1:0];
       end
     end
 
-    for (genvar p = 0; p < TopProducts; p++) begin : g_top
-      always_ff @(posedge clk) begin
-        top_q[p] <= round_in[r][TopRow[p]*LimbW+:LimbW] * Mult[TopCol[p]*LimbW+:LimbW];
+    // Stage 3: carries between chunks, then the xorshift
+    logic [Chunks-1:0] carry_in;
+    logic [ HashW-1:0] product;
+
+    always_comb begin
+      logic carry;
+      carry = 1'b0;
+      for (int unsigned c = 0; c < Chunks; c++) begin
+        carry_in[c] = carry;
+        carry = chunk_q[c].generate_carry || (chunk_q[c].propagate && carry);
+      end
+      for (int unsigned c = 0; c < Chunks; c++) begin
+        product[c*ChunkW+:ChunkW] = chunk_q[c].value + ChunkW'(carry_in[c]);
       end
     end
 
-    // Stage 2: low half resolved, high half compressed to two rows
-    logic [ MidW-1:0] mid;
-    logic [HalfW-1:0] high_row[          HighRows];
-    csa_t             level1  [HighRows/CsaInputs];
-    csa_t             level2  [                 2];
-    csa_t             level3;
-    csa_t             level4;
-    csa_t             level5;
-    logic [HalfW-1:0] low_q;
-    csa_t             high_q;
-
-    assign mid = MidW'(full_q[0][ProductW-1:LimbW]) + MidW'(full_q[1][LimbW-1:0]) +
-        MidW'(full_q[2][LimbW-1:0]);
-
-    assign high_row[0] = HalfW'(full_q[1][ProductW-1:LimbW]);
-    assign high_row[1] = HalfW'(full_q[2][ProductW-1:LimbW]);
-    assign high_row[2] = full_q[3];
-    assign high_row[3] = full_q[4];
-    assign high_row[4] = full_q[5];
-    for (genvar p = 0; p < TopProducts; p++) begin : g_top_row
-      assign high_row[5+p] = {top_q[p], LimbW'(0)};
-    end
-
-    for (genvar k = 0; k < HighRows / CsaInputs; k++) begin : g_level1
-      assign level1[k] = csa(
-          high_row[CsaInputs*k], high_row[CsaInputs*k+1], high_row[CsaInputs*k+2]
-      );
-    end
-    assign level2[0] = csa(level1[0].sum, level1[0].carry, level1[1].sum);
-    assign level2[1] = csa(level1[1].carry, level1[2].sum, level1[2].carry);
-    assign level3 = csa(level2[0].sum, level2[0].carry, level2[1].sum);
-    assign level4 = csa(level3.sum, level3.carry, level2[1].carry);
-
-    // The low carry comes last because it waits on the 18-bit add
-    assign level5 = csa(level4.sum, level4.carry, HalfW'(mid[MidW-1-:CarryW]));
-
     always_ff @(posedge clk) begin
-      low_q  <= {mid[LimbW-1:0], full_q[0][LimbW-1:0]};
-      high_q <= level5;
-    end
-
-    // Stage 3: high half add and xorshift
-    logic [HalfW-1:0] high;
-
-    assign high = high_q.sum + high_q.carry;
-
-    always_ff @(posedge clk) begin
-      round_out_q[r] <= xorshift({high, low_q});
+      round_out_q[r] <= xorshift(product);
     end
   end
 

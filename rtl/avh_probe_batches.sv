@@ -34,52 +34,104 @@ module avh_probe_batches
     output logic [PendW+TagW-1:0] waiting  // probes of all batches still in the walk
 );
 
+  // INPUT REGISTERS
+  // Every event is counted a cycle after it happens, so each tag's counters add
+  // from registers. A token waits a cycle longer for it.
+  logic              probe_q;
+  logic              probe_wait_q;
+  logic              end_in_q;
+  logic [  TagW-1:0] in_tag_q;
+  logic              done_q;
+  logic              done_release_q;
+  logic [  TagW-1:0] done_tag_q;
+  logic [MatchW-1:0] done_matches_q;
+  logic              emit_q;
+  logic [  TagW-1:0] emit_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_q        <= 1'b0;
+      probe_wait_q   <= 1'b0;
+      end_in_q       <= 1'b0;
+      in_tag_q       <= '0;
+      done_q         <= 1'b0;
+      done_release_q <= 1'b0;
+      done_tag_q     <= '0;
+      done_matches_q <= '0;
+      emit_q         <= 1'b0;
+      emit_tag_q     <= '0;
+    end else begin
+      probe_q        <= probe_valid && !clear;
+      probe_wait_q   <= probe_wait;
+      end_in_q       <= end_valid && !clear;
+      in_tag_q       <= in_tag;
+      done_q         <= done_valid && !clear;
+      done_release_q <= done_release;
+      done_tag_q     <= done_tag;
+      done_matches_q <= done_matches;
+      emit_q         <= emit_valid && !clear;
+      emit_tag_q     <= emit_tag;
+    end
+  end
+
   // PER-TAG STATE
-  logic [CountW-1:0] probes_q[NumTags];
-  logic [CountW-1:0] matches_q[NumTags];
-  logic [CountW-1:0] emitted_q[NumTags];
-  logic [PendW-1:0] pending_q[NumTags];
-  logic [NumTags-1:0] end_q;
-  logic [TagW-1:0] next_q;
+  // A count is kept in two halves with the carry between them registered, so no
+  // add spans more than a half. A token waits while a carry is on the way.
+  localparam int unsigned HalfW = CountW / 2;
 
-  // One increment per counter and cycle, so each counter has one adder and a
-  // read-modify-write of the tag it is for.
-  logic [CountW-1:0] probes_inc;
-  logic [CountW-1:0] matches_inc;
-  logic [CountW-1:0] emitted_inc;
+  typedef struct packed {
+    logic             carry;
+    logic [HalfW-1:0] high;
+    logic [HalfW-1:0] low;
+  } count_t;
 
-  assign probes_inc  = probes_q[in_tag] + 1'b1;
-  assign matches_inc = matches_q[done_tag] + CountW'(done_matches);
-  assign emitted_inc = emitted_q[emit_tag] + 1'b1;
+  function automatic count_t count_add(input count_t count, input logic [MatchW-1:0] add);
+    count_t result;
+    {result.carry, result.low} = {1'b0, count.low} + (HalfW + 1)'(add);
+    result.high = count.high + HalfW'(count.carry);
+    return result;
+  endfunction
+
+  count_t               probes_q                                            [NumTags];
+  count_t               matches_q                                           [NumTags];
+  count_t               emitted_q                                           [NumTags];
+  logic   [  PendW-1:0] pending_q                                           [NumTags];
+  logic   [NumTags-1:0] end_q;
+  logic   [NumTags-1:0] retire_q;  // granted last cycle: the counts restart
+  logic   [   TagW-1:0] next_q;
 
   // TOKEN
   // The engine holds the grant back while it stops, so a clear stays off the
   // output arbitration.
-  assign token_valid = end_q[next_q] && (pending_q[next_q] == '0);
+  assign token_valid = end_q[next_q] && (pending_q[next_q] == '0) && !probes_q[next_q].carry &&
+      !matches_q[next_q].carry && !emitted_q[next_q].carry;
 
   always_comb begin
     token                             = '0;
     token.token                       = 1'b1;
     token.tag                         = next_q;
-    token.data[TokTuplesLsb+:CountW]  = probes_q[next_q];
-    token.data[TokMatchesLsb+:CountW] = matches_q[next_q];
-    token.data[TokEmittedLsb+:CountW] = emitted_q[next_q];
+    token.data[TokTuplesLsb+:CountW]  = {probes_q[next_q].high, probes_q[next_q].low};
+    token.data[TokMatchesLsb+:CountW] = {matches_q[next_q].high, matches_q[next_q].low};
+    token.data[TokEmittedLsb+:CountW] = {emitted_q[next_q].high, emitted_q[next_q].low};
   end
 
-  assign owed = (end_q != '0);
+  assign owed = (end_q != '0) || end_in_q || probe_q || done_q || emit_q;
 
+  // Probes counted here and those still in the input registers
   always_comb begin
-    waiting = '0;
+    waiting = (PendW + TagW)'(probe_q && probe_wait_q);
     for (int unsigned t = 0; t < NumTags; t++) begin
       waiting += (PendW + TagW)'(pending_q[t]);
     end
+    waiting -= (PendW + TagW)'(done_q && done_release_q);
   end
 
   // UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_q  <= '0;
-      next_q <= '0;
+      end_q    <= '0;
+      retire_q <= '0;
+      next_q   <= '0;
       for (int unsigned t = 0; t < NumTags; t++) begin
         probes_q[t]  <= '0;
         matches_q[t] <= '0;
@@ -87,8 +139,9 @@ module avh_probe_batches
         pending_q[t] <= '0;
       end
     end else if (clear) begin
-      end_q  <= '0;
-      next_q <= '0;
+      end_q    <= '0;
+      retire_q <= '0;
+      next_q   <= '0;
       for (int unsigned t = 0; t < NumTags; t++) begin
         probes_q[t]  <= '0;
         matches_q[t] <= '0;
@@ -97,28 +150,35 @@ module avh_probe_batches
       end
     end else begin
       for (int unsigned t = 0; t < NumTags; t++) begin
-        pending_q[t] <= pending_q[t]
-            + PendW'(probe_valid && probe_wait && (32'(in_tag) == t))
-            - PendW'(done_valid && done_release && (32'(done_tag) == t));
-      end
-      if (probe_valid) begin
-        probes_q[in_tag] <= probes_inc;
-      end
-      if (done_valid) begin
-        matches_q[done_tag] <= matches_inc;
-      end
-      if (emit_valid) begin
-        emitted_q[emit_tag] <= emitted_inc;
-      end
-      if (end_valid) begin
-        end_q[in_tag] <= 1'b1;
+        logic probed;
+        logic done;
+        logic emitted;
+        logic granted;
+        probed  = probe_q && (32'(in_tag_q) == t);
+        done    = done_q && (32'(done_tag_q) == t);
+        emitted = emit_q && (32'(emit_tag_q) == t);
+        granted = token_grant && (32'(next_q) == t);
+        retire_q[t] <= granted;
+        pending_q[t] <= pending_q[t] + PendW'(probed && probe_wait_q) -
+            PendW'(done && done_release_q);
+        if (granted) begin
+          end_q[t] <= 1'b0;
+        end else if (end_in_q && (32'(in_tag_q) == t)) begin
+          end_q[t] <= 1'b1;
+        end
+        // A granted tag sees no event before its batch closes, far later
+        if (retire_q[t]) begin
+          probes_q[t]  <= '0;
+          matches_q[t] <= '0;
+          emitted_q[t] <= '0;
+        end else begin
+          probes_q[t]  <= count_add(probes_q[t], MatchW'(probed));
+          matches_q[t] <= count_add(matches_q[t], done ? done_matches_q : '0);
+          emitted_q[t] <= count_add(emitted_q[t], MatchW'(emitted));
+        end
       end
       if (token_grant) begin
-        end_q[next_q]     <= 1'b0;
-        probes_q[next_q]  <= '0;
-        matches_q[next_q] <= '0;
-        emitted_q[next_q] <= '0;
-        next_q            <= next_q + 1'b1;
+        next_q <= next_q + 1'b1;
       end
     end
   end
@@ -130,14 +190,18 @@ module avh_probe_batches
   assert property (@(posedge clk) disable iff (!rst_n) token_grant |-> token_valid);
   a_token_quiet_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    token_grant |-> !(probe_valid && in_tag == next_q) && !(done_valid && done_tag == next_q) &&
-      !(emit_valid && emit_tag == next_q));
+    token_grant |-> !(probe_q && in_tag_q == next_q) && !(done_q && done_tag_q == next_q) &&
+      !(emit_q && emit_tag_q == next_q));
+  a_no_count_on_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !clear |-> !(probe_q && retire_q[in_tag_q]) && !(done_q && retire_q[done_tag_q]) &&
+      !(emit_q && retire_q[emit_tag_q]));
   a_no_probe_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_valid || end_valid |-> !end_q[in_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) probe_q || end_in_q |-> !end_q[in_tag_q]);
   a_pending_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid && done_release |-> pending_q[done_tag] != '0 ||
-      (probe_valid && probe_wait && in_tag == done_tag));
+    done_q && done_release_q |-> pending_q[done_tag_q] != '0 ||
+      (probe_q && probe_wait_q && in_tag_q == done_tag_q));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -48,12 +48,12 @@ module avh_probe_buffer
 
   // STATE
   logic [  Slots-1:0] free_q;
-  logic [SlotIdW-1:0] link_q       [Slots];
+  logic [SlotIdW-1:0] link_q     [Slots];
   logic [  Slots-1:0] last_q;
   logic [  Slots-1:0] matched_q;
-  logic [   TagW-1:0] tag_q        [Slots];
+  logic [   TagW-1:0] tag_q      [Slots];
   logic [SlotIdW-1:0] cand_q;
-  logic               cand_valid_q;
+  logic               cand_avail;
   logic [CreditW-1:0] credit_q;
 
   assign slot_ok      = (credit_q != '0);
@@ -71,61 +71,66 @@ module avh_probe_buffer
     end
   end
 
-  // FREE SLOT CANDIDATE
-  // The candidate is picked a cycle ahead from the registered free set. Both
-  // picks, with and without the slot taken this cycle, are made from registers,
-  // and the late take only selects between them. Reserve-at-acceptance credits
-  // make sure a candidate exists by the time a probe reaches the take stage.
-  logic [  Slots-1:0] cand_hot_q;  // the candidate as a one-hot vector
-  logic [  Slots-1:0] free_other;
-  logic [  Slots-1:0] pick_any_hot;
-  logic [  Slots-1:0] pick_other_hot;
-  logic [SlotIdW-1:0] pick_any;
-  logic [SlotIdW-1:0] pick_other;
-  logic               pick_any_valid;
-  logic               pick_other_valid;
+  // FREE SLOT CANDIDATES
+  // Each group of 16 slots keeps a free slot picked a cycle ahead from
+  // registers, other than the one it holds, and moves on when it is used.
+  // Reserve-at-acceptance credits make sure a candidate exists by the time a
+  // probe reaches the take stage.
+  localparam int unsigned CandGroupW = (Slots < 16) ? Slots : 16;
+  localparam int unsigned CandGroups = Slots / CandGroupW;
+  localparam int unsigned CandLowW = $clog2(CandGroupW);
 
-  assign free_other = free_q & ~cand_hot_q;
-
-  // Lowest set bit by a prefix OR, so the pick is log-depth
-  function automatic logic [Slots-1:0] lowest_one(input logic [Slots-1:0] bits);
-    logic [Slots-1:0] below;
+  function automatic logic [CandGroupW-1:0] lowest_in_group(input logic [CandGroupW-1:0] bits);
+    logic [CandGroupW-1:0] below;
     below = bits << 1;
-    for (int unsigned d = 1; d < Slots; d <<= 1) begin
+    for (int unsigned d = 1; d < CandGroupW; d <<= 1) begin
       below |= below << d;
     end
     return bits & ~below;
   endfunction
 
-  function automatic logic [SlotIdW-1:0] encode(input logic [Slots-1:0] onehot);
-    logic [SlotIdW-1:0] index;
+  function automatic logic [CandLowW-1:0] encode_in_group(input logic [CandGroupW-1:0] onehot);
+    logic [CandLowW-1:0] index;
     index = '0;
-    for (int unsigned i = 0; i < Slots; i++) begin
-      index |= onehot[i] ? SlotIdW'(i) : '0;
+    for (int unsigned i = 0; i < CandGroupW; i++) begin
+      index |= onehot[i] ? CandLowW'(i) : '0;
     end
     return index;
   endfunction
 
-  assign pick_any_hot     = lowest_one(free_q);
-  assign pick_other_hot   = lowest_one(free_other);
-  assign pick_any         = encode(pick_any_hot);
-  assign pick_other       = encode(pick_other_hot);
-  assign pick_any_valid   = (free_q != '0);
-  assign pick_other_valid = (free_other != '0);
+  logic [CandGroupW-1:0] cand_hot_q[CandGroups];
+  logic [CandLowW-1:0] cand_low_q[CandGroups];
+  logic [CandGroups-1:0] cand_valid_q;
+  logic [CandGroups-1:0] cand_first;  // the first group with a candidate gives the slot
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_q       <= '0;
-      cand_hot_q   <= '0;
-      cand_valid_q <= 1'b0;
-    end else if (take) begin
-      cand_q       <= pick_other;
-      cand_hot_q   <= pick_other_hot;
-      cand_valid_q <= pick_other_valid;
-    end else begin
-      cand_q       <= pick_any;
-      cand_hot_q   <= pick_any_hot;
-      cand_valid_q <= pick_any_valid;
+  always_comb begin
+    logic seen;
+    seen   = 1'b0;
+    cand_q = '0;
+    for (int unsigned g = 0; g < CandGroups; g++) begin
+      cand_first[g] = cand_valid_q[g] && !seen;
+      seen |= cand_valid_q[g];
+      cand_q |= cand_first[g] ? (SlotIdW'(g * CandGroupW) | SlotIdW'(cand_low_q[g])) : '0;
+    end
+  end
+
+  assign cand_avail = |cand_valid_q;
+
+  for (genvar g = 0; g < CandGroups; g++) begin : g_cand
+    logic [CandGroupW-1:0] pick;
+
+    assign pick = lowest_in_group(free_q[g*CandGroupW+:CandGroupW] & ~cand_hot_q[g]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cand_hot_q[g]   <= '0;
+        cand_low_q[g]   <= '0;
+        cand_valid_q[g] <= 1'b0;
+      end else if ((take && cand_first[g]) || !cand_valid_q[g]) begin
+        cand_hot_q[g]   <= pick;
+        cand_low_q[g]   <= encode_in_group(pick);
+        cand_valid_q[g] <= (pick != '0);
+      end
     end
   end
 
@@ -193,7 +198,7 @@ module avh_probe_buffer
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use
   /* verilator lint_off SYNCASYNCNET */
   a_take_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> cand_valid_q && free_q[cand_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> cand_avail && free_q[cand_q]);
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     !drop |-> (CreditW'(Slots) - used) >= credit_q);

@@ -38,6 +38,8 @@ module avh_probe_engine
   localparam int unsigned PendW = $clog2(Cfg.slots + 1);
   localparam int unsigned OutDepth = 2;
   localparam int unsigned BucketPadW = AxiAddrW - IndexW - BucketAddrLsb;
+  localparam int unsigned LowW = IndexW / 2;
+  localparam int unsigned MidW = IndexW - LowW;
 
   // JOB INPUTS
   // Stop, the join type, the epoch and the table base reach every channel
@@ -62,6 +64,37 @@ module avh_probe_engine
     end
   end
 
+  // BUCKET ADDRESS
+  // Table base plus 64 times the index, added in two stages so that no carry
+  // runs through more than the upper half of the index and the bits above it
+  // in one cycle.
+  typedef struct packed {
+    logic            carry;
+    logic [LowW-1:0] low;
+  } addr_low_t;
+
+  logic [LowW-1:0] base_low;
+  logic [BucketPadW+MidW-1:0] base_high;
+
+  assign base_low  = table_base_q[BucketAddrLsb+:LowW];
+  assign base_high = table_base_q[AxiAddrW-1:BucketAddrLsb+LowW];
+
+  function automatic addr_low_t add_low(input logic [LowW-1:0] base, input logic [LowW-1:0] index);
+    addr_low_t result;
+    {result.carry, result.low} = {1'b0, base} + {1'b0, index};
+    return result;
+  endfunction
+
+  function automatic logic [HopW-1:0] add_high(input logic [BucketPadW+MidW-1:0] base,
+                                               input logic [MidW-1:0] index, input addr_low_t part);
+    logic [MidW-1:0] mid;
+    logic carry;
+    logic [BucketPadW-1:0] high;
+    {carry, mid} = {1'b0, base[MidW-1:0]} + {1'b0, index} + {{MidW{1'b0}}, part.carry};
+    high = base[BucketPadW+MidW-1:MidW] + {{(BucketPadW - 1) {1'b0}}, carry};
+    return {high, mid, part.low};
+  endfunction
+
   // STOP AND HALT
   // An error of this engine halts it like a stop until the phase ends, so no
   // record or token of the failing job follows the error.
@@ -82,21 +115,36 @@ module avh_probe_engine
   end
 
   // HOP LIMIT
-  // The bounds are registered before the subtraction: they are stable for the
-  // whole job and come from far away.
-  logic [HopW-1:0] ovf_base_q;
-  logic [HopW-1:0] ovf_limit_q;
-  logic [HopW-1:0] hop_limit_q;
+  // The bounds are registered before the subtraction, which takes two stages:
+  // they are stable for the whole job and come from far away.
+  localparam int unsigned HopLowW = HopW / 2;
+  localparam int unsigned HopHighW = HopW - HopLowW;
+
+  logic [    HopW-1:0] ovf_base_q;
+  logic [    HopW-1:0] ovf_limit_q;
+  logic [ HopLowW-1:0] hop_low_q;
+  logic                hop_borrow_q;
+  logic [HopHighW-1:0] limit_high_q;
+  logic [HopHighW-1:0] base_high_q;
+  logic [    HopW-1:0] hop_limit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ovf_base_q  <= '0;
-      ovf_limit_q <= '0;
-      hop_limit_q <= '0;
+      ovf_base_q   <= '0;
+      ovf_limit_q  <= '0;
+      hop_low_q    <= '0;
+      hop_borrow_q <= 1'b0;
+      limit_high_q <= '0;
+      base_high_q  <= '0;
+      hop_limit_q  <= '0;
     end else begin
-      ovf_base_q  <= chan_cfg.ovf_base[AxiAddrW-1:BucketAddrLsb];
+      ovf_base_q <= chan_cfg.ovf_base[AxiAddrW-1:BucketAddrLsb];
       ovf_limit_q <= chan_cfg.ovf_limit[AxiAddrW-1:BucketAddrLsb];
-      hop_limit_q <= ovf_limit_q - ovf_base_q;
+      {hop_borrow_q, hop_low_q} <= {1'b0, ovf_limit_q[HopLowW-1:0]} -
+          {1'b0, ovf_base_q[HopLowW-1:0]};
+      limit_high_q <= ovf_limit_q[HopW-1-:HopHighW];
+      base_high_q <= ovf_base_q[HopW-1-:HopHighW];
+      hop_limit_q <= {limit_high_q - base_high_q - HopHighW'(hop_borrow_q), hop_low_q};
     end
   end
 
@@ -157,7 +205,6 @@ module avh_probe_engine
   logic        [PendW+TagW-1:0] batches_waiting;
   logic                         grant_walk;
   logic                         chain_err_q;
-  logic        [      EntW-1:0] chain_err_entry_q;
 
   // INPUT
   // Every probe that may need an entry reserves one, and a slot, as it is taken,
@@ -190,27 +237,31 @@ module avh_probe_engine
   end
 
   // LOOKUP STAGE 1: open tag compare, bypass compare, home address, slot
-  logic                s1_normal;
-  logic                s1_bypass;
-  logic [AxiAddrW-1:0] s1_home;
+  logic                     s1_normal;
+  logic                     s1_bypass;
+  addr_low_t                s1_home;
 
-  logic                s2_valid_q;
-  logic                s2_normal_q;
-  logic                s2_absent_q;
-  logic                s2_end_q;
-  logic [    TagW-1:0] s2_tag_q;
-  logic [  IndexW-1:0] s2_index_q;
-  logic [    KeyW-1:0] s2_key_q;
-  logic [PayloadW-1:0] s2_payload_q;
-  logic [ SlotIdW-1:0] s2_slot_q;
-  logic [ Entries-1:0] s2_hit_q;
-  logic                s2_bypass_q;
-  logic [AxiAddrW-1:0] s2_home_q;
+  logic                     s2_valid_q;
+  logic                     s2_normal_q;
+  logic                     s2_absent_q;
+  logic                     s2_end_q;
+  logic      [    TagW-1:0] s2_tag_q;
+  logic      [  IndexW-1:0] s2_index_q;
+  logic      [    KeyW-1:0] s2_key_q;
+  logic      [PayloadW-1:0] s2_payload_q;
+  logic      [ SlotIdW-1:0] s2_slot_q;
+  logic      [ Entries-1:0] s2_hit_q;
+  logic                     s2_bypass_q;
+  addr_low_t                s2_home_q;
+  logic      [    HopW-1:0] s2_bucket;
 
   assign s1_normal = !s1_q.token && !s1_q.absent;
-  assign s1_go     = s1_valid_q && !s2_stall && !drop;
+  assign s1_go = s1_valid_q && !s2_stall && !drop;
   assign s1_bypass = s2_valid_q && s2_normal_q && (s2_index_q == s1_q.index);
-  assign s1_home   = table_base_q + {BucketPadW'(0), s1_q.index, BucketAddrLsb'(0)};
+
+  // The home bucket is added in two parts: the low part and its carry here, the
+  // high part in the second stage.
+  assign s1_home = add_low(base_low, s1_q.index[LowW-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,6 +290,8 @@ module avh_probe_engine
   end
 
   // LOOKUP STAGE 2: join an open entry or allocate one
+  assign s2_bucket = add_high(base_high, s2_index_q[IndexW-1:LowW], s2_home_q);
+
   // An entry allocated in the previous cycle is not in the registered compare
   // result, so a probe to the same bucket right behind it joins through the bypass.
   logic               last_alloc_q;
@@ -296,7 +349,7 @@ module avh_probe_engine
       .join_head     (join_head),
       .alloc_valid   (s2_alloc),
       .alloc_index   (s2_index_q),
-      .alloc_bucket  (s2_home_q[AxiAddrW-1:BucketAddrLsb]),
+      .alloc_bucket  (s2_bucket),
       .commit_slot   (s2_slot_q),
       .alloc_entry   (alloc_entry),
       .ar_valid      (ar_valid),
@@ -321,7 +374,7 @@ module avh_probe_engine
       .hop_valid     (hop_valid),
       .hop_bucket    (hop_addr[AxiAddrW-1:BucketAddrLsb]),
       .release_valid (release_valid),
-      .home_entry    (chain_err_entry_q),
+      .home_entry    (chain_entry),
       .home_index    (home_index),
       .idle          (table_idle)
   );
@@ -498,40 +551,59 @@ module avh_probe_engine
 
   // ERRORS
   // A read error is reported with its bucket address. A chain error needs the
-  // home address, which is rebuilt from the entry's bucket index a cycle later.
-  logic                    r_err_q;
-  avh_err_e                r_err_code_q;
-  logic     [AxiAddrW-1:0] r_err_addr_q;
-  avh_err_t                err_q;
-  logic     [AxiAddrW-1:0] chain_home;
+  // home address, which is rebuilt from the entry's bucket index in two more
+  // stages; read errors wait as long, so the two keep their order.
+  logic                     r_err_q;
+  avh_err_e                 r_err_code_q;
+  logic      [AxiAddrW-1:0] r_err_addr_q;
+  logic                     r_err_d_q;
+  avh_err_e                 r_err_code_d_q;
+  logic      [AxiAddrW-1:0] r_err_addr_d_q;
+  logic      [  IndexW-1:0] home_index_q;
+  logic                     chain_err_d_q;
+  addr_low_t                chain_home_d_q;
+  avh_err_t                 err_q;
 
-  assign err_event  = r_err || chain_err;
-  assign chain_home = table_base_q + {BucketPadW'(0), home_index, BucketAddrLsb'(0)};
+  assign err_event = r_err || chain_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_err_q       <= 1'b0;
-      chain_err_entry_q <= '0;
-      r_err_q           <= 1'b0;
-      r_err_code_q      <= ErrNone;
-      r_err_addr_q      <= '0;
-      err_q             <= '0;
+      chain_err_q    <= 1'b0;
+      home_index_q   <= '0;
+      r_err_q        <= 1'b0;
+      r_err_code_q   <= ErrNone;
+      r_err_addr_q   <= '0;
+      r_err_d_q      <= 1'b0;
+      r_err_code_d_q <= ErrNone;
+      r_err_addr_d_q <= '0;
+      chain_err_d_q  <= 1'b0;
+      chain_home_d_q <= '0;
+      err_q          <= '0;
     end else begin
-      chain_err_q       <= chain_err;
-      chain_err_entry_q <= chain_entry;
-      r_err_q           <= r_err;
-      r_err_code_q      <= r_err_code;
-      r_err_addr_q      <= r_err_addr;
-      err_q             <= '0;
-      if (r_err_q) begin
+      chain_err_q    <= chain_err;
+      r_err_q        <= r_err;
+      r_err_code_q   <= r_err_code;
+      r_err_addr_q   <= r_err_addr;
+      r_err_d_q      <= r_err_q;
+      r_err_code_d_q <= r_err_code_q;
+      r_err_addr_d_q <= r_err_addr_q;
+      chain_err_d_q  <= chain_err_q;
+      chain_home_d_q <= add_low(base_low, home_index_q[LowW-1:0]);
+      if (chain_err) begin
+        home_index_q <= home_index;
+      end
+      err_q <= '0;
+      if (r_err_d_q) begin
         err_q.valid <= 1'b1;
-        err_q.code  <= r_err_code_q;
-        err_q.addr  <= r_err_addr_q;
-        err_q.extra <= 2'(chain_err_q);
-      end else if (chain_err_q) begin
+        err_q.code  <= r_err_code_d_q;
+        err_q.addr  <= r_err_addr_d_q;
+        err_q.extra <= 2'(chain_err_d_q);
+      end else if (chain_err_d_q) begin
         err_q.valid <= 1'b1;
-        err_q.code  <= ErrChain;
-        err_q.addr  <= chain_home;
+        err_q.code <= ErrChain;
+        err_q.addr <= {
+          add_high(base_high, home_index_q[IndexW-1:LowW], chain_home_d_q), BucketAddrLsb'(0)
+        };
       end
     end
   end
@@ -564,14 +636,15 @@ module avh_probe_engine
 
   // IDLE
   assign idle = table_idle && buffer_empty && !s1_valid_q && !s2_valid_q && !walk_busy &&
-      (out_count == '0) && !batches_owed;
+      (out_count == '0) && !batches_owed && !r_err_q && !chain_err_q && !r_err_d_q &&
+      !chain_err_d_q && !err_q.valid;
 
   // Response fields a read-only engine never looks at
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_rsp;
   assign unused_rsp = axi_rsp.aw_ready ^ axi_rsp.w_ready ^ axi_rsp.b_valid ^ (^axi_rsp.b) ^
       (^chan_cfg.ovf_base[BucketAddrLsb-1:0]) ^ (^chan_cfg.ovf_limit[BucketAddrLsb-1:0]) ^
-      (^s2_home_q[BucketAddrLsb-1:0]) ^ (^hop_addr[BucketAddrLsb-1:0]);
+      (^table_base_q[BucketAddrLsb-1:0]) ^ (^hop_addr[BucketAddrLsb-1:0]);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

@@ -73,10 +73,9 @@ module avh_probe_table
   logic [   Entries-1:0] rd_err_q;  // error reported for the current read
   logic [    IndexW-1:0] tag_q                                              [Entries];
   logic [BucketNumW-1:0] bucket_q                                           [Entries];
-  logic [      HopW-1:0] hops_q                                             [Entries];
   logic [   SlotIdW-1:0] head_q                                             [Entries];
   logic [      EntW-1:0] cand_q;
-  logic                  cand_valid_q;
+  logic                  cand_avail;
   logic [   CreditW-1:0] credit_q;
 
   assign open        = open_q;
@@ -98,59 +97,64 @@ module avh_probe_table
     end
   end
 
-  // FREE ENTRY CANDIDATE
-  // Picked a cycle ahead from registers, with and without the entry allocated
-  // this cycle; the late allocate only selects between the two picks.
-  logic [Entries-1:0] cand_hot_q;  // the candidate as a one-hot vector
-  logic [Entries-1:0] free_other;
-  logic [Entries-1:0] pick_any_hot;
-  logic [Entries-1:0] pick_other_hot;
-  logic [   EntW-1:0] pick_any;
-  logic [   EntW-1:0] pick_other;
-  logic               pick_any_valid;
-  logic               pick_other_valid;
+  // FREE ENTRY CANDIDATES
+  // Each group of 16 entries keeps a free entry picked a cycle ahead from
+  // registers, other than the one it holds, and moves on when it is used.
+  localparam int unsigned CandGroupW = (Entries < 16) ? Entries : 16;
+  localparam int unsigned CandGroups = Entries / CandGroupW;
+  localparam int unsigned CandLowW = $clog2(CandGroupW);
 
-  assign free_other = free_q & ~cand_hot_q;
-
-  // Lowest set bit by a prefix OR, so the pick is log-depth
-  function automatic logic [Entries-1:0] lowest_one(input logic [Entries-1:0] bits);
-    logic [Entries-1:0] below;
+  function automatic logic [CandGroupW-1:0] lowest_in_group(input logic [CandGroupW-1:0] bits);
+    logic [CandGroupW-1:0] below;
     below = bits << 1;
-    for (int unsigned d = 1; d < Entries; d <<= 1) begin
+    for (int unsigned d = 1; d < CandGroupW; d <<= 1) begin
       below |= below << d;
     end
     return bits & ~below;
   endfunction
 
-  function automatic logic [EntW-1:0] encode(input logic [Entries-1:0] onehot);
-    logic [EntW-1:0] index;
+  function automatic logic [CandLowW-1:0] encode_in_group(input logic [CandGroupW-1:0] onehot);
+    logic [CandLowW-1:0] index;
     index = '0;
-    for (int unsigned i = 0; i < Entries; i++) begin
-      index |= onehot[i] ? EntW'(i) : '0;
+    for (int unsigned i = 0; i < CandGroupW; i++) begin
+      index |= onehot[i] ? CandLowW'(i) : '0;
     end
     return index;
   endfunction
 
-  assign pick_any_hot     = lowest_one(free_q);
-  assign pick_other_hot   = lowest_one(free_other);
-  assign pick_any         = encode(pick_any_hot);
-  assign pick_other       = encode(pick_other_hot);
-  assign pick_any_valid   = (free_q != '0);
-  assign pick_other_valid = (free_other != '0);
+  logic [CandGroupW-1:0] cand_hot_q[CandGroups];
+  logic [CandLowW-1:0] cand_low_q[CandGroups];
+  logic [CandGroups-1:0] cand_valid_q;
+  logic [CandGroups-1:0] cand_first;  // the first group with a candidate gives the entry
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_q       <= '0;
-      cand_hot_q   <= '0;
-      cand_valid_q <= 1'b0;
-    end else if (alloc_valid) begin
-      cand_q       <= pick_other;
-      cand_hot_q   <= pick_other_hot;
-      cand_valid_q <= pick_other_valid;
-    end else begin
-      cand_q       <= pick_any;
-      cand_hot_q   <= pick_any_hot;
-      cand_valid_q <= pick_any_valid;
+  always_comb begin
+    logic seen;
+    seen   = 1'b0;
+    cand_q = '0;
+    for (int unsigned g = 0; g < CandGroups; g++) begin
+      cand_first[g] = cand_valid_q[g] && !seen;
+      seen |= cand_valid_q[g];
+      cand_q |= cand_first[g] ? (EntW'(g * CandGroupW) | EntW'(cand_low_q[g])) : '0;
+    end
+  end
+
+  assign cand_avail = |cand_valid_q;
+
+  for (genvar g = 0; g < CandGroups; g++) begin : g_cand
+    logic [CandGroupW-1:0] pick;
+
+    assign pick = lowest_in_group(free_q[g*CandGroupW+:CandGroupW] & ~cand_hot_q[g]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cand_hot_q[g]   <= '0;
+        cand_low_q[g]   <= '0;
+        cand_valid_q[g] <= 1'b0;
+      end else if ((alloc_valid && cand_first[g]) || !cand_valid_q[g]) begin
+        cand_hot_q[g]   <= pick;
+        cand_low_q[g]   <= encode_in_group(pick);
+        cand_valid_q[g] <= (pick != '0);
+      end
     end
   end
 
@@ -165,39 +169,73 @@ module avh_probe_table
   end
 
   // READ ADDRESS ISSUE
-  logic [   Entries-1:0] ar_req;
-  logic [   Entries-1:0] ar_grant;
-  logic                  ar_load;
+  logic                  alloc_q;  // allocated last cycle
+  logic [      EntW-1:0] alloc_entry_q;
+  // Entries wait for the address channel in two queues, new entries and hops,
+  // which take turns. An entry waits at most once, so neither queue can fill.
   logic [      EntW-1:0] ar_pick;
   logic [BucketNumW-1:0] ar_pick_bucket;
-  logic                  ar_pick_hop;
+  logic                  ar_load;
+  logic                  take_hop;
+  logic                  hops_first_q;
+  logic                  alloc_ar_valid;
+  logic [      EntW-1:0] alloc_ar_entry;
+  logic                  alloc_ar_ready;
+  logic                  hop_ar_valid;
+  logic [      EntW-1:0] hop_ar_entry;
+  logic                  hop_ar_ready;
   logic                  ar_valid_q;
   logic [      EntW-1:0] ar_entry_q;
   logic [BucketNumW-1:0] ar_bucket_q;
   logic                  ar_hop_q;
 
-  // Stop gates only the load, so it stays off the arbiter's priority chain
-  assign ar_req  = ar_pend_q;
-  assign ar_load = !drop && (ar_req != '0) && (!ar_valid_q || ar_ready);
-
-  avh_rr_arb #(
-      .N(Entries)
-  ) u_ar_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ar_req),
-      .grant  (ar_grant),
-      .advance(ar_load)
+  avh_fifo #(
+      .T    (logic [EntW-1:0]),
+      .Depth(Entries)
+  ) u_alloc_ar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (drop),
+      .in_valid (alloc_q),
+      .in_data  (alloc_entry_q),
+      .in_ready (alloc_ar_ready),
+      .out_valid(alloc_ar_valid),
+      .out_data (alloc_ar_entry),
+      .out_ready(ar_load && !take_hop),
+      /* verilator lint_off PINCONNECTEMPTY */  // queue fill is not needed
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  always_comb begin
-    ar_pick        = '0;
-    ar_pick_bucket = '0;
-    ar_pick_hop    = 1'b0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      ar_pick |= ar_grant[e] ? EntW'(e) : '0;
-      ar_pick_bucket |= ar_grant[e] ? bucket_q[e] : '0;
-      ar_pick_hop |= ar_grant[e] && !open_q[e];
+  avh_fifo #(
+      .T    (logic [EntW-1:0]),
+      .Depth(Entries)
+  ) u_hop_ar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (drop),
+      .in_valid (hop_valid),
+      .in_data  (chain_entry),
+      .in_ready (hop_ar_ready),
+      .out_valid(hop_ar_valid),
+      .out_data (hop_ar_entry),
+      .out_ready(ar_load && take_hop),
+      /* verilator lint_off PINCONNECTEMPTY */  // queue fill is not needed
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Stop gates only the load
+  assign take_hop = hop_ar_valid && (!alloc_ar_valid || hops_first_q);
+  assign ar_pick = take_hop ? hop_ar_entry : alloc_ar_entry;
+  assign ar_pick_bucket = bucket_q[ar_pick];
+  assign ar_load = !drop && (alloc_ar_valid || hop_ar_valid) && (!ar_valid_q || ar_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hops_first_q <= 1'b0;
+    end else if (ar_load) begin
+      hops_first_q <= !take_hop;
     end
   end
 
@@ -215,7 +253,7 @@ module avh_probe_table
     if (ar_load) begin
       ar_entry_q  <= ar_pick;
       ar_bucket_q <= ar_pick_bucket;
-      ar_hop_q    <= ar_pick_hop;
+      ar_hop_q    <= take_hop;
     end
   end
 
@@ -225,19 +263,97 @@ module avh_probe_table
   assign ar_hop   = ar_hop_q;
 
   // READ DATA
+  // A beat closes its entry at once. The rest of its bookkeeping, the error
+  // check and the landing, waits a cycle in registers, off the port timing.
   logic [EntW-1:0] r_entry;
-  logic            r_bad;
+  logic            r_take_q;
+  logic [EntW-1:0] r_entry_q;
+  logic            r_last_q;
+  logic            r_bad_q;
+  logic            r_dec_q;
   logic            land_push;
 
-  assign r_entry        = r_id[EntW-1:0];
-  assign r_bad          = r_resp[1];
-  assign r_err          = r_take && r_bad && !rd_err_q[r_entry];
-  assign r_err_code     = (r_resp == AxiRespDecErr) ? ErrReadDec : ErrReadSlv;
-  assign r_err_addr     = {bucket_q[r_entry], BucketAddrLsb'(0)};
-  assign land_push      = r_take && r_last && !r_bad && !rd_err_q[r_entry] && !drop;
+  assign r_entry = r_id[EntW-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_take_q  <= 1'b0;
+      r_entry_q <= '0;
+      r_last_q  <= 1'b0;
+      r_bad_q   <= 1'b0;
+      r_dec_q   <= 1'b0;
+    end else begin
+      r_take_q  <= r_take;
+      r_entry_q <= r_entry;
+      r_last_q  <= r_last;
+      r_bad_q   <= r_resp[1];
+      r_dec_q   <= (r_resp == AxiRespDecErr);
+    end
+  end
+
+  assign r_err      = r_take_q && r_bad_q && !rd_err_q[r_entry_q];
+  assign r_err_code = r_dec_q ? ErrReadDec : ErrReadSlv;
+  assign r_err_addr = {bucket_q[r_entry_q], BucketAddrLsb'(0)};
+  assign land_push  = r_take_q && r_last_q && !r_bad_q && !rd_err_q[r_entry_q] && !drop;
+
+  // HOP COUNTS
+  // A hop adds one to the low half of the entry's count a cycle later, the
+  // carry goes into the high half in the cycle after, and the count is then
+  // compared with the limit and the flag written in two more cycles. The walk asks about an entry's limit only once the
+  // read of its next bucket has returned. A count never passes the limit,
+  // because an entry at its limit does not hop.
+  localparam int unsigned HopLowW = HopW / 2;
+  localparam int unsigned HopHighW = HopW - HopLowW;
+
+  logic [ HopLowW-1:0] hops_low_q                                                    [Entries];
+  logic [HopHighW-1:0] hops_high_q                                                   [Entries];
+  logic [ Entries-1:0] at_limit_q;
+  logic                limit_zero_q;  // an empty region: every chain is at its limit
+  logic [ HopLowW-1:0] hop_low_next;
+  logic                hop_low_carry;
+  logic                hop_step_q;
+  logic [    EntW-1:0] hop_entry_q;
+  logic                high_step_q;  // carry into the high half
+  logic                high_any_q;  // hop in the high-half stage
+  logic [    EntW-1:0] high_entry_q;
+  logic                check_q;
+  logic [    EntW-1:0] check_entry_q;
+  logic                reach_valid_q;
+  logic                reach_q;  // the count has reached the limit
+  logic [    EntW-1:0] reach_entry_q;
+
+  assign {hop_low_carry, hop_low_next} = {1'b0, hops_low_q[hop_entry_q]} + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hop_step_q    <= 1'b0;
+      hop_entry_q   <= '0;
+      high_step_q   <= 1'b0;
+      high_any_q    <= 1'b0;
+      high_entry_q  <= '0;
+      check_q       <= 1'b0;
+      check_entry_q <= '0;
+      reach_valid_q <= 1'b0;
+      reach_q       <= 1'b0;
+      reach_entry_q <= '0;
+      limit_zero_q  <= 1'b0;
+    end else begin
+      hop_step_q    <= hop_valid;
+      hop_entry_q   <= chain_entry;
+      high_step_q   <= hop_step_q && hop_low_carry;
+      high_any_q    <= hop_step_q;
+      high_entry_q  <= hop_entry_q;
+      check_q       <= high_any_q;
+      check_entry_q <= high_entry_q;
+      reach_valid_q <= check_q;
+      reach_q       <= ({hops_high_q[check_entry_q], hops_low_q[check_entry_q]} == hop_limit);
+      reach_entry_q <= check_entry_q;
+      limit_zero_q  <= (hop_limit == '0);
+    end
+  end
 
   // CHAIN CONTROL
-  assign chain_at_limit = (hops_q[limit_entry] >= hop_limit);
+  assign chain_at_limit = at_limit_q[limit_entry] || limit_zero_q;
   assign home_index     = tag_q[home_entry];
 
   // ENTRY FLAGS
@@ -265,14 +381,15 @@ module avh_probe_table
         rd_out_q[ar_pick]  <= 1'b1;
         rd_err_q[ar_pick]  <= 1'b0;
       end
-      if (r_take) begin
-        if (!r_last) begin
-          open_q[r_entry] <= 1'b0;
-        end else begin
-          rd_out_q[r_entry] <= 1'b0;
+      if (r_take && !r_last) begin
+        open_q[r_entry] <= 1'b0;
+      end
+      if (r_take_q) begin
+        if (r_last_q) begin
+          rd_out_q[r_entry_q] <= 1'b0;
         end
-        if (r_bad) begin
-          rd_err_q[r_entry] <= 1'b1;
+        if (r_bad_q) begin
+          rd_err_q[r_entry_q] <= 1'b1;
         end
       end
       // Stop: entries without a read in flight are freed at once, the others as
@@ -286,21 +403,51 @@ module avh_probe_table
   end
 
   // ENTRY FIELDS (datapath, not reset)
+  // The fields of a valid candidate are written every cycle: it is free, so a
+  // write that no allocation follows is never read. This keeps the allocate
+  // decision off the wide field writes. The home bucket is written a cycle
+  // after the allocation, from registers, and the entry joins the read queue
+  // with it.
+  logic [BucketNumW-1:0] alloc_bucket_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q       <= 1'b0;
+      alloc_entry_q <= '0;
+    end else begin
+      alloc_q       <= alloc_valid;
+      alloc_entry_q <= cand_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (alloc_valid) begin
-      tag_q[cand_q]    <= alloc_index;
-      bucket_q[cand_q] <= alloc_bucket;
-      hops_q[cand_q]   <= '0;
-      head_q[cand_q]   <= commit_slot;
+    alloc_bucket_q <= alloc_bucket;
+    if (cand_avail) begin
+      tag_q[cand_q]       <= alloc_index;
+      head_q[cand_q]      <= commit_slot;
+      hops_low_q[cand_q]  <= '0;
+      hops_high_q[cand_q] <= '0;
+      at_limit_q[cand_q]  <= 1'b0;
     end
     for (int unsigned e = 0; e < Entries; e++) begin
       if (join_valid && join_sel[e]) begin
         head_q[e] <= commit_slot;
       end
     end
+    if (alloc_q) begin
+      bucket_q[alloc_entry_q] <= alloc_bucket_q;
+    end
     if (hop_valid) begin
       bucket_q[chain_entry] <= hop_bucket;
-      hops_q[chain_entry]   <= hops_q[chain_entry] + 1'b1;
+    end
+    if (hop_step_q) begin
+      hops_low_q[hop_entry_q] <= hop_low_next;
+    end
+    if (high_step_q) begin
+      hops_high_q[high_entry_q] <= hops_high_q[high_entry_q] + 1'b1;
+    end
+    if (reach_valid_q) begin
+      at_limit_q[reach_entry_q] <= reach_q;
     end
   end
 
@@ -316,7 +463,7 @@ module avh_probe_table
       .rst_n    (rst_n),
       .flush    (drop),
       .in_valid (land_push),
-      .in_data  (r_entry),
+      .in_data  (r_entry_q),
       .in_ready (land_ready),
       .out_valid(land_valid),
       .out_data (land_entry),
@@ -358,7 +505,7 @@ module avh_probe_table
   ));
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_valid |-> cand_valid_q && free_q[cand_q]);
+    alloc_valid |-> cand_avail && free_q[cand_q]);
   a_join_open :
   assert property (@(posedge clk) disable iff (!rst_n) join_valid |-> $onehot(
       join_sel
@@ -374,6 +521,17 @@ module avh_probe_table
   a_r_id_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
     r_take |-> (32'(r_id) < Entries) && rd_out_q[r_entry]);
+  a_hop_count_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    land_push |-> !(hop_step_q && (hop_entry_q == r_entry_q)) &&
+      !(high_any_q && (high_entry_q == r_entry_q)) && !(check_q && (check_entry_q == r_entry_q)) &&
+      !(reach_valid_q && (reach_entry_q == r_entry_q)));
+  a_alloc_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_q |-> alloc_ar_ready);
+  a_hop_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hop_valid |-> hop_ar_ready);
+  a_ar_queued_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> ar_pend_q[ar_pick]);
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     ar_valid_q && !ar_ready |=> ar_valid_q && $stable(
