@@ -169,6 +169,18 @@ bypass. An entry is freed only when its list is empty and every write it
 issued has its B response, so a later read of the bucket can never return
 stale data.
 
+For timing the engine registers ``stop``, ``phase_start``, the epoch and the
+channel configuration on entry, so it follows them one cycle late. Free
+entries, pending slots and write records are picked one cycle ahead, in groups
+of 16 with a registered candidate per group. Address adds (home bucket, spill
+room) take two or three stages. Per-tag counts are kept in two 16-bit halves,
+so a done token leaves one or two cycles after the last tuple of its batch.
+
+The Murphi model of this protocol (``model/build_inflight.m``) fixed two rules
+that the RTL keeps: an entry is never freed while a tuple in either lookup
+stage has hit it, and an apply that ends in the cycle its write-back issues
+queues the entry again.
+
 Probe engine
 ------------
 
@@ -185,6 +197,15 @@ same ID and keeps its list. At the chain end semi and anti records are written
 from each probe's matched flag and the entry is freed. Probes marked absent by
 the Bloom filter take no entry. When the result queue is full, the walk stops
 and reads already issued stay outstanding.
+
+Reads wait in two queues, one for home reads of new entries and one for chain
+hops, which take turns on AR. Hop counts are split in two halves with a
+pipelined limit flag. A probe enters the lookup only with a buffer slot
+reserved, so a hit never waits in the action stage. An entry closes when the
+first beat of its home read is taken, and the walk starts at least three
+cycles after that beat, which is longer than the compare-to-join latency, so
+a probe that joins in the closing cycle still sees the whole chain (checked in
+``model/probe_join.m``).
 
 Result collector
 ----------------
@@ -205,6 +226,11 @@ completes when the ingress, the predicate, the Bloom unit, the router and
 every channel are idle, the collector is idle and no batch is open. A stop
 completes when the ingress, the predicate, the Bloom unit, the router and
 every channel are idle.
+
+Several idle signals are registered, so a tuple moving between two units can
+look idle on both sides for a few cycles. A drain or stop therefore completes
+only after eight quiet samples in a row, and every unit keeps its idle signal
+within five cycles of the work it holds.
 
 The clear state lasts from ``bloom_clear_start`` to ``bloom_clear_done`` of
 the Bloom unit. A ``clear_done`` that arrives after an abort is ignored.

@@ -8,53 +8,80 @@ the input and steered to the one channel that holds its bucket, so the 16
 channels work independently.
 
 ```
- s_axis 512b --> ingress + hash --> router --+--> channel 0  (build engine, probe engine,
- 4 tuples/beat    4 lanes, 6 stages  4 -> 16 |     bucket RAM, port mux) ----> m_axi[0]
-                                             +--> channel 1 ... 15 ----------> m_axi[1..15]
-                                             |
- m_axis 512b <-- result collector <----------+   (16 result queues)
- s_axil -------> control: job registers, phases, drain, stop, errors, counters --> irq
+ s_axis 512b -> ingress + hash -> predicate -> Bloom -> router -+-> channel 0 -> m_axi[0]
+ 4 tuples/beat  4 lanes, 6 stages   (opt.)     (opt.)   4 -> 16  |   build engine, probe engine,
+                                                                 |   bucket RAM, port mux
+                                                                 +-> channel 1 .. 15 -> m_axi[1..15]
+                                                                 |
+ m_axis 512b <- result collector <- 16 result queues <-----------+
+ s_axil -> control: job registers, phases, drain, stop, errors, counters -> irq
 ```
 
 ## Features
 
-- Inner, left-semi, left-anti and count-only joins.
-- Per-batch end markers with probe, match and emitted counts.
-- Build with in-flight merging of inserts to one bucket and overflow chains
-  from a per-channel bump-pointer region.
-- Probe with 64 bucket reads in flight per channel, probes joining reads
-  already in flight, and chain following on the same entry.
-- AXI4-Lite job registers, 48-bit job counters, error capture and one
-  interrupt. The register header for software is `sw/avh_regs.h`.
+- Inner, left-semi, left-anti and count-only joins, four tuples per cycle in
+  and four records per cycle out.
+- Per-batch end markers with probe, match and emitted counts, up to 16
+  batches open.
+- Build with in-flight merging of inserts to one bucket (64 entries per
+  channel) and overflow chains from a per-channel bump-pointer region.
+- Probe with 64 bucket reads in flight per channel, probes joining reads in
+  flight, and chains followed on the same entry.
+- Optional 1 Mibit blocked Bloom prefilter (16 banks, four lookups per cycle)
+  and optional probe predicate on the payload's low 32 bits.
+- Abort with drain, error capture (SLVERR, DECERR, exhausted overflow region,
+  overlong chain), 48-bit job counters and one interrupt.
+- AXI4-Lite registers, described for software in `sw/avh_regs.h`.
 
-The specification is `doc/interface.rst`, the microarchitecture
-`doc/architecture.rst`, the review findings `doc/design_review.rst` and the
-test plan `doc/verification.rst`.
+The specification is `doc/interface.rst`. The microarchitecture is in
+`doc/architecture.rst`, the review findings in `doc/design_review.rst` and
+the test plan in `doc/verification.rst`.
+
+## Builds
+
+Two configurations ship. `avh_hash_join` with `avh_pkg::AvhCfgDefault` is the
+default build with the Bloom filter and the predicate. `avh_hash_join_reduced`
+is the build without them. Lint, elaboration and tests run on both.
 
 ## Use
 
 | command | what it runs |
 |---|---|
-| `make test` | unit and top-level tests on both builds (this is the CI test command) |
+| `make test` | unit and top-level tests on both builds, including the throughput runs (the test command of CI) |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | synthesis read of both builds: no latch, loop, undriven or multiply driven net |
-| `make model` | Murphi models of the build and probe protocols (outside CI) |
+| `make coverage` | line and branch coverage with Verilator over the functional tests |
+| `make formal` | SymbiYosys proofs at two channels and four entries |
+| `make mutants` | the 30 one-line RTL faults of `scripts/mutants/mutants.tsv` against their tests |
+| `make model` | Murphi models of the build and probe protocols (outside CI, needs the rumur package) |
 | `make synth` | synthesis of the default build for ASAP7 at 575 MHz (outside CI) |
 
-`.ci/run` runs lint, elab and test. The tool-specific commands are in
-`tools/`, which also says which tool runs each step.
-
-## Builds
-
-Two configurations ship. `avh_hash_join` with `avh_pkg::AvhCfgDefault` is the
-default build, and `avh_hash_join_reduced` is the build without the Bloom
-prefilter and the probe predicate.
+`.ci/run` runs lint, elab, test, coverage, formal and mutants. Tool-specific
+commands are kept in `tools/`, whose README says which tool runs each step.
 
 ## Measured results
 
-To be filled in from `make test`.
+Throughput is tuples divided by cycles from the first beat accepted to the
+last end marker of the phase. The runs use the memory model with latency drawn
+from 100 to 200 cycles per transaction, always-ready memory channels, an
+always-valid source and an always-ready sink, 2^14 buckets per channel and
+batches of 4,096 tuples. All figures come from `make test` (default build).
+
+| case | target | measured |
+|---|---|---|
+| build, 2^18 unique keys (`perf_build`) | >= 2.0 tuples/cycle | 2.853 |
+| probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.931 |
+| probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.926 |
+| probe, 256-tuple batches (`perf_probe_b256`) | none | 3.870 |
+| Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
+| probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.928 |
+
+Coverage from `make coverage`: 99.7% of RTL lines and 98.5% of RTL branches
+(Verilator's line and if/else arm points), with assertion code excluded as
+listed in `dv/coverage_waivers.txt`.
 
 ## Known issues
 
-- The Bloom prefilter and the probe predicate are not built yet. Until they
-  are, the default configuration equals the reduced one.
+- Mutant m27 (the sum of extra errors in a channel) survives and is waived:
+  the tests bound `ERR_COUNT` from above only, so two errors of the probe
+  engine in one cycle are not counted exactly by any test.
