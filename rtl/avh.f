@@ -3,6 +3,7 @@ common/avh_reset_sync.sv
 common/avh_fifo.sv
 common/avh_skid.sv
 common/avh_rr_arb.sv
+common/avh_free_pick.sv
 common/avh_ram_1p.sv
 common/avh_ram_1r1w.sv
 avh_hash_mix.sv

@@ -65,39 +65,11 @@ module avh_build_engine
   end
 
   // BUCKET ADDRESS
-  // The home address, table base plus 64 times the index, is added in two
-  // stages so that no carry runs through more than the upper half of the index
-  // and the bits above it in one cycle.
-  localparam int unsigned LowW = IndexW / 2;
-  localparam int unsigned MidW = IndexW - LowW;
-  localparam int unsigned HighW = AxiAddrW - BucketAddrLsb - IndexW;
+  logic [IndexLowW-1:0] base_low;
+  logic [BaseHighW-1:0] base_high;
 
-  typedef struct packed {
-    logic            carry;
-    logic [LowW-1:0] low;
-  } addr_low_t;
-
-  function automatic addr_low_t add_low(input logic [LowW-1:0] base, input logic [LowW-1:0] index);
-    addr_low_t result;
-    {result.carry, result.low} = {1'b0, base} + {1'b0, index};
-    return result;
-  endfunction
-
-  function automatic logic [AxiAddrW-1:0] add_high(
-      input logic [HighW+MidW-1:0] base, input logic [MidW-1:0] index, input addr_low_t part);
-    logic [ MidW-1:0] mid;
-    logic             carry;
-    logic [HighW-1:0] high;
-    {carry, mid} = {1'b0, base[MidW-1:0]} + {1'b0, index} + {{MidW{1'b0}}, part.carry};
-    high = base[HighW+MidW-1:MidW] + {{(HighW - 1) {1'b0}}, carry};
-    return {high, mid, part.low, BucketAddrLsb'(0)};
-  endfunction
-
-  logic [LowW-1:0] base_low;
-  logic [HighW+MidW-1:0] base_high;
-
-  assign base_low  = chan_cfg_q.table_base[BucketAddrLsb+:LowW];
-  assign base_high = chan_cfg_q.table_base[AxiAddrW-1:BucketAddrLsb+LowW];
+  assign base_low  = chan_cfg_q.table_base[BucketAddrLsb+:IndexLowW];
+  assign base_high = chan_cfg_q.table_base[AxiAddrW-1:BucketAddrLsb+IndexLowW];
 
   // ENTRY TABLE STATE
   logic [Entries-1:0] ent_valid_q;
@@ -141,7 +113,7 @@ module avh_build_engine
   logic [TagW-1:0] apply_finish_tag;
   logic batch_owed;
 
-  // FREE ENTRY CANDIDATES
+  // FREE ENTRY PICK
   logic act_alloc;
   logic [Entries-1:0] alloc_sel;
   logic [EntW-1:0] alloc_entry;
@@ -149,77 +121,23 @@ module avh_build_engine
 
   assign ent_free_bits = ~ent_valid_q;
 
-  // Each group of 16 entries keeps a free entry picked a cycle ahead from
-  // registers, other than the one it holds, and moves on when it is used.
-  localparam int unsigned CandGroupW = (Entries < 16) ? Entries : 16;
-  localparam int unsigned CandGroups = Entries / CandGroupW;
-  localparam int unsigned CandLowW = $clog2(CandGroupW);
-
-  function automatic logic [CandGroupW-1:0] lowest_in_group(input logic [CandGroupW-1:0] bits);
-    logic [CandGroupW-1:0] below;
-    below = bits << 1;
-    for (int unsigned d = 1; d < CandGroupW; d <<= 1) begin
-      below |= below << d;
-    end
-    return bits & ~below;
-  endfunction
-
-  function automatic logic [CandLowW-1:0] encode_in_group(input logic [CandGroupW-1:0] onehot);
-    logic [CandLowW-1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < CandGroupW; i++) begin
-      index |= onehot[i] ? CandLowW'(i) : '0;
-    end
-    return index;
-  endfunction
-
-  logic [CandGroupW-1:0] cand_hot_q[CandGroups];
-  logic [CandLowW-1:0] cand_low_q[CandGroups];
-  logic [CandGroups-1:0] cand_valid_q;
-  logic [CandGroups-1:0] cand_first;  // the first group with a candidate gives the entry
-
-  always_comb begin
-    logic seen;
-    seen = 1'b0;
-    alloc_entry = '0;
-    for (int unsigned g = 0; g < CandGroups; g++) begin
-      cand_first[g] = cand_valid_q[g] && !seen;
-      seen |= cand_valid_q[g];
-      alloc_entry |= cand_first[g] ? (EntW'(g * CandGroupW) | EntW'(cand_low_q[g])) : '0;
-    end
-  end
-
-  assign alloc_avail = |cand_valid_q;
-
-  always_comb begin
-    for (int unsigned g = 0; g < CandGroups; g++) begin
-      alloc_sel[g*CandGroupW+:CandGroupW] = cand_first[g] ? cand_hot_q[g] : '0;
-    end
-  end
-
-  for (genvar g = 0; g < CandGroups; g++) begin : g_cand
-    logic [CandGroupW-1:0] pick;
-
-    assign pick = lowest_in_group(ent_free_bits[g*CandGroupW+:CandGroupW] & ~cand_hot_q[g]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cand_hot_q[g]   <= '0;
-        cand_low_q[g]   <= '0;
-        cand_valid_q[g] <= 1'b0;
-      end else if ((act_alloc && cand_first[g]) || !cand_valid_q[g]) begin
-        cand_hot_q[g]   <= pick;
-        cand_low_q[g]   <= encode_in_group(pick);
-        cand_valid_q[g] <= (pick != '0);
-      end
-    end
-  end
+  avh_free_pick #(
+      .Count(Entries)
+  ) u_entry_pick (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .free    (ent_free_bits),
+      .take    (act_alloc),
+      .avail   (alloc_avail),
+      .pick    (alloc_entry),
+      .pick_hot(alloc_sel)
+  );
 
   // COMPARE STAGE
   logic cmp_valid_q;
   avh_entry_t cmp_entry_q;
   logic [Entries-1:0] cmp_hit;
-  addr_low_t cmp_addr;
+  avh_addr_low_t cmp_addr;
   logic cmp_advance;
 
   for (genvar e = 0; e < Entries; e++) begin : g_compare
@@ -227,23 +145,23 @@ module avh_build_engine
         (ent_index_q[e] == cmp_entry_q.index);
   end
 
-  assign cmp_addr = add_low(base_low, cmp_entry_q.index[LowW-1:0]);
+  assign cmp_addr = avh_add_low(base_low, cmp_entry_q.index[IndexLowW-1:0]);
 
   // ACT STAGE
-  logic                     act_valid_q;
+  logic                        act_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the Bloom absent flag has no use in the build
-  avh_entry_t               act_entry_q;
+  avh_entry_t                  act_entry_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [Entries-1:0] act_hit_q;
-  logic                     act_miss_q;
-  addr_low_t                act_addr_q;
-  logic                     act_miss;
-  logic                     act_go;
-  logic                     act_append;
-  logic       [Entries-1:0] append_sel;
-  logic                     bypass;
-  logic                     ar_in_ready;
-  logic                     alive_q;  // out of reset: no input is taken before
+  logic          [Entries-1:0] act_hit_q;
+  logic                        act_miss_q;
+  avh_addr_low_t               act_addr_q;
+  logic                        act_miss;
+  logic                        act_go;
+  logic                        act_append;
+  logic          [Entries-1:0] append_sel;
+  logic                        bypass;
+  logic                        ar_in_ready;
+  logic                        alive_q;  // out of reset: no input is taken before
 
   assign act_miss = act_miss_q;
 
@@ -301,8 +219,10 @@ module avh_build_engine
   avh_axi_ax_t ar_q;
   logic        ar_fire;
 
-  assign arq_in.id   = alloc_entry;
-  assign arq_in.addr = add_high(base_high, act_entry_q.index[IndexW-1:LowW], act_addr_q);
+  assign arq_in.id = alloc_entry;
+  assign arq_in.addr = {
+    avh_add_high(base_high, act_entry_q.index[IndexW-1:IndexLowW], act_addr_q), BucketAddrLsb'(0)
+  };
 
   // Reads not yet presented are dropped at a stop
   avh_fifo #(
@@ -604,20 +524,20 @@ module avh_build_engine
   // ERRORS (captured, then one reported per cycle)
   // Every source waits one more stage, where the low part of the read error's
   // bucket address is added, so the sources keep their order.
-  logic                     rd_err_q;
-  avh_err_e                 rd_err_code_q;
-  logic      [  IndexW-1:0] rd_err_index_q;
-  logic                     ovf_err_q;
-  logic                     rd_err_d_q;
-  avh_err_e                 rd_err_code_d_q;
-  addr_low_t                rd_err_addr_d_q;
-  logic      [    MidW-1:0] rd_err_index_d_q;
-  logic                     wr_err_d_q;
-  avh_err_e                 wr_err_code_d_q;
-  logic      [AxiAddrW-1:0] wr_err_addr_d_q;
-  logic                     ovf_err_d_q;
-  logic      [         1:0] err_count;
-  avh_err_t                 err_q;
+  logic                          rd_err_q;
+  avh_err_e                      rd_err_code_q;
+  logic          [   IndexW-1:0] rd_err_index_q;
+  logic                          ovf_err_q;
+  logic                          rd_err_d_q;
+  avh_err_e                      rd_err_code_d_q;
+  avh_addr_low_t                 rd_err_addr_d_q;
+  logic          [IndexMidW-1:0] rd_err_index_d_q;
+  logic                          wr_err_d_q;
+  avh_err_e                      wr_err_code_d_q;
+  logic          [ AxiAddrW-1:0] wr_err_addr_d_q;
+  logic                          ovf_err_d_q;
+  logic          [          1:0] err_count;
+  avh_err_t                      err_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -643,8 +563,8 @@ module avh_build_engine
       end
       rd_err_d_q <= rd_err_q;
       rd_err_code_d_q <= rd_err_code_q;
-      rd_err_addr_d_q <= add_low(base_low, rd_err_index_q[LowW-1:0]);
-      rd_err_index_d_q <= rd_err_index_q[IndexW-1:LowW];
+      rd_err_addr_d_q <= avh_add_low(base_low, rd_err_index_q[IndexLowW-1:0]);
+      rd_err_index_d_q <= rd_err_index_q[IndexW-1:IndexLowW];
       wr_err_d_q <= wr_err_valid;
       wr_err_code_d_q <= wr_err_code;
       wr_err_addr_d_q <= wr_err_addr;
@@ -662,7 +582,9 @@ module avh_build_engine
       err_q.extra <= (err_count != '0) ? err_count - 2'd1 : '0;
       if (rd_err_d_q) begin
         err_q.code <= rd_err_code_d_q;
-        err_q.addr <= add_high(base_high, rd_err_index_d_q, rd_err_addr_d_q);
+        err_q.addr <= {
+          avh_add_high(base_high, rd_err_index_d_q, rd_err_addr_d_q), BucketAddrLsb'(0)
+        };
       end else if (wr_err_d_q) begin
         err_q.code <= wr_err_code_d_q;
         err_q.addr <= wr_err_addr_d_q;
@@ -730,12 +652,6 @@ module avh_build_engine
     end
   end
 
-  for (genvar g = 0; g < CandGroups; g++) begin : g_cand_check
-    a_candidate_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      cand_valid_q[g] |-> ent_free_bits[g*CandGroupW+32'(cand_low_q[g])] &&
-        (cand_hot_q[g] == CandGroupW'(1) << cand_low_q[g]));
-  end
   a_unique_index :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate_index);
   a_hit_onehot :

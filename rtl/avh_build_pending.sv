@@ -45,67 +45,20 @@ module avh_build_pending
   assign used     = used_q;
   assign pop_tag  = pop_tag_q;
 
-  // FREE SLOT CANDIDATES
-  // Each group of 16 slots keeps a free slot picked a cycle ahead from
-  // registers, other than the one it holds, and moves on when it is used. A
-  // wide pick from the whole buffer would not settle in a cycle.
-  localparam int unsigned CandGroupW = (Slots < 16) ? Slots : 16;
-  localparam int unsigned CandGroups = Slots / CandGroupW;
-  localparam int unsigned CandLowW = $clog2(CandGroupW);
-
-  function automatic logic [CandGroupW-1:0] lowest_in_group(input logic [CandGroupW-1:0] bits);
-    logic [CandGroupW-1:0] below;
-    below = bits << 1;
-    for (int unsigned d = 1; d < CandGroupW; d <<= 1) begin
-      below |= below << d;
-    end
-    return bits & ~below;
-  endfunction
-
-  function automatic logic [CandLowW-1:0] encode_in_group(input logic [CandGroupW-1:0] onehot);
-    logic [CandLowW-1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < CandGroupW; i++) begin
-      index |= onehot[i] ? CandLowW'(i) : '0;
-    end
-    return index;
-  endfunction
-
-  logic [CandGroupW-1:0] cand_hot_q[CandGroups];
-  logic [CandLowW-1:0] cand_low_q[CandGroups];
-  logic [CandGroups-1:0] cand_valid_q;
-  logic [CandGroups-1:0] cand_first;  // the first group with a candidate gives the slot
-
-  always_comb begin
-    logic seen;
-    seen = 1'b0;
-    new_slot = '0;
-    for (int unsigned g = 0; g < CandGroups; g++) begin
-      cand_first[g] = cand_valid_q[g] && !seen;
-      seen |= cand_valid_q[g];
-      new_slot |= cand_first[g] ? (SlotIdxW'(g * CandGroupW) | SlotIdxW'(cand_low_q[g])) : '0;
-    end
-  end
-
-  assign slot_avail = |cand_valid_q;
-
-  for (genvar g = 0; g < CandGroups; g++) begin : g_cand
-    logic [CandGroupW-1:0] pick;
-
-    assign pick = lowest_in_group(free_q[g*CandGroupW+:CandGroupW] & ~cand_hot_q[g]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cand_hot_q[g]   <= '0;
-        cand_low_q[g]   <= '0;
-        cand_valid_q[g] <= 1'b0;
-      end else if ((append && cand_first[g]) || !cand_valid_q[g]) begin
-        cand_hot_q[g]   <= pick;
-        cand_low_q[g]   <= encode_in_group(pick);
-        cand_valid_q[g] <= (pick != '0);
-      end
-    end
-  end
+  // FREE SLOT PICK
+  avh_free_pick #(
+      .Count(Slots)
+  ) u_slot_pick (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .free    (free_q),
+      .take    (append),
+      .avail   (slot_avail),
+      .pick    (new_slot),
+      /* verilator lint_off PINCONNECTEMPTY */  // the one-hot pick is not needed
+      .pick_hot()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // LIST SELECT (one-hot AND-OR)
   logic [SlotIdxW-1:0] pop_tail;
@@ -216,12 +169,6 @@ module avh_build_pending
   ) && |(nonempty_q & pop_sel));
   a_flush_alone :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !append && !pop);
-  for (genvar g = 0; g < CandGroups; g++) begin : g_cand_check
-    a_candidate_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      cand_valid_q[g] |-> free_q[g*CandGroupW+32'(cand_low_q[g])] &&
-        (cand_hot_q[g] == CandGroupW'(1) << cand_low_q[g]));
-  end
   a_used_matches_free :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(used_q) + 32'($countones(
       free_q

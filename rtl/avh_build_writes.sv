@@ -73,66 +73,20 @@ module avh_build_writes
   assign b_rec      = id_head_q[b_entry];
   assign b_last     = (b_rec == id_tail_q[b_entry]);
 
-  // FREE RECORD CANDIDATES
-  // Each group of 16 records keeps a free record picked a cycle ahead from
-  // registers, other than the one it holds, and moves on when it is used.
-  localparam int unsigned CandGroupW = (Records < 16) ? Records : 16;
-  localparam int unsigned CandGroups = Records / CandGroupW;
-  localparam int unsigned CandLowW = $clog2(CandGroupW);
-
-  function automatic logic [CandGroupW-1:0] lowest_in_group(input logic [CandGroupW-1:0] bits);
-    logic [CandGroupW-1:0] below;
-    below = bits << 1;
-    for (int unsigned d = 1; d < CandGroupW; d <<= 1) begin
-      below |= below << d;
-    end
-    return bits & ~below;
-  endfunction
-
-  function automatic logic [CandLowW-1:0] encode_in_group(input logic [CandGroupW-1:0] onehot);
-    logic [CandLowW-1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < CandGroupW; i++) begin
-      index |= onehot[i] ? CandLowW'(i) : '0;
-    end
-    return index;
-  endfunction
-
-  logic [CandGroupW-1:0] cand_hot_q[CandGroups];
-  logic [CandLowW-1:0] cand_low_q[CandGroups];
-  logic [CandGroups-1:0] cand_valid_q;
-  logic [CandGroups-1:0] cand_first;  // the first group with a candidate gives the record
-
-  always_comb begin
-    logic seen;
-    seen = 1'b0;
-    new_rec = '0;
-    for (int unsigned g = 0; g < CandGroups; g++) begin
-      cand_first[g] = cand_valid_q[g] && !seen;
-      seen |= cand_valid_q[g];
-      new_rec |= cand_first[g] ? (RecW'(g * CandGroupW) | RecW'(cand_low_q[g])) : '0;
-    end
-  end
-
-  assign rec_avail = |cand_valid_q;
-
-  for (genvar g = 0; g < CandGroups; g++) begin : g_cand
-    logic [CandGroupW-1:0] pick;
-
-    assign pick = lowest_in_group(rec_free_q[g*CandGroupW+:CandGroupW] & ~cand_hot_q[g]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cand_hot_q[g]   <= '0;
-        cand_low_q[g]   <= '0;
-        cand_valid_q[g] <= 1'b0;
-      end else if ((push && cand_first[g]) || !cand_valid_q[g]) begin
-        cand_hot_q[g]   <= pick;
-        cand_low_q[g]   <= encode_in_group(pick);
-        cand_valid_q[g] <= (pick != '0);
-      end
-    end
-  end
+  // FREE RECORD PICK
+  avh_free_pick #(
+      .Count(Records)
+  ) u_record_pick (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .free    (rec_free_q),
+      .take    (push),
+      .avail   (rec_avail),
+      .pick    (new_rec),
+      /* verilator lint_off PINCONNECTEMPTY */  // the one-hot pick is not needed
+      .pick_hot()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,12 +247,6 @@ module avh_build_writes
     else $error("avh_build_writes: a bucket must be two beats");
   end
 
-  for (genvar g = 0; g < CandGroups; g++) begin : g_cand_check
-    a_candidate_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      cand_valid_q[g] |-> rec_free_q[g*CandGroupW+32'(cand_low_q[g])] &&
-        (cand_hot_q[g] == CandGroupW'(1) << cand_low_q[g]));
-  end
   a_push_ready :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> push_ready);
   a_b_id_known :

@@ -362,6 +362,40 @@ package avh_pkg;
   localparam int unsigned MarkEmittedLsb = 192;
   localparam int unsigned MarkFlagAbort = 0;
 
+  // BUCKET ADDRESS
+  // Table base plus 64 times the index, added in two stages so that no carry
+  // runs through more than the upper half of the index and the bits above it
+  // in one cycle. The first stage adds the low half of the index.
+  localparam int unsigned IndexLowW = IndexW / 2;
+  localparam int unsigned IndexMidW = IndexW - IndexLowW;
+  localparam int unsigned BucketNumberW = AxiAddrW - BucketAddrLsb;
+  localparam int unsigned BaseHighW = BucketNumberW - IndexLowW;
+  localparam int unsigned BasePadW = BaseHighW - IndexMidW;
+
+  typedef struct packed {
+    logic                 carry;
+    logic [IndexLowW-1:0] low;
+  } avh_addr_low_t;
+
+  function automatic avh_addr_low_t avh_add_low(input logic [IndexLowW-1:0] base,
+                                                input logic [IndexLowW-1:0] index);
+    avh_addr_low_t result;
+    {result.carry, result.low} = {1'b0, base} + {1'b0, index};
+    return result;
+  endfunction
+
+  // Bucket number, the address without its byte offset
+  function automatic logic [BucketNumberW-1:0] avh_add_high(input logic [BaseHighW-1:0] base,
+                                                            input logic [IndexMidW-1:0] index,
+                                                            input avh_addr_low_t part);
+    logic [IndexMidW-1:0] mid;
+    logic                 carry;
+    logic [ BasePadW-1:0] high;
+    {carry, mid} = {1'b0, base[IndexMidW-1:0]} + {1'b0, index} + {{IndexMidW{1'b0}}, part.carry};
+    high = base[BaseHighW-1:IndexMidW] + {{(BasePadW - 1) {1'b0}}, carry};
+    return {high, mid, part.low};
+  endfunction
+
   // REGISTER MAP (byte addresses)
   localparam logic [31:0] AvhId = 32'h4156_4831;
   localparam logic [LiteAddrW-1:0] RegId = 12'h000;

@@ -52,12 +52,12 @@ module avh_probe_buffer
   logic [  Slots-1:0] last_q;
   logic [  Slots-1:0] matched_q;
   logic [   TagW-1:0] tag_q      [Slots];
-  logic [SlotIdW-1:0] cand_q;
-  logic               cand_avail;
+  logic [SlotIdW-1:0] new_slot;
+  logic               slot_avail;
   logic [CreditW-1:0] credit_q;
 
   assign slot_ok      = (credit_q != '0);
-  assign take_slot    = cand_q;
+  assign take_slot    = new_slot;
   assign list_next    = link_q[list_slot];
   assign list_last    = last_q[list_slot];
   assign emit_matched = matched_q[emit_slot];
@@ -71,68 +71,22 @@ module avh_probe_buffer
     end
   end
 
-  // FREE SLOT CANDIDATES
-  // Each group of 16 slots keeps a free slot picked a cycle ahead from
-  // registers, other than the one it holds, and moves on when it is used.
-  // Reserve-at-acceptance credits make sure a candidate exists by the time a
+  // FREE SLOT PICK
+  // Reserve-at-acceptance credits make sure a slot is picked by the time a
   // probe reaches the take stage.
-  localparam int unsigned CandGroupW = (Slots < 16) ? Slots : 16;
-  localparam int unsigned CandGroups = Slots / CandGroupW;
-  localparam int unsigned CandLowW = $clog2(CandGroupW);
-
-  function automatic logic [CandGroupW-1:0] lowest_in_group(input logic [CandGroupW-1:0] bits);
-    logic [CandGroupW-1:0] below;
-    below = bits << 1;
-    for (int unsigned d = 1; d < CandGroupW; d <<= 1) begin
-      below |= below << d;
-    end
-    return bits & ~below;
-  endfunction
-
-  function automatic logic [CandLowW-1:0] encode_in_group(input logic [CandGroupW-1:0] onehot);
-    logic [CandLowW-1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < CandGroupW; i++) begin
-      index |= onehot[i] ? CandLowW'(i) : '0;
-    end
-    return index;
-  endfunction
-
-  logic [CandGroupW-1:0] cand_hot_q[CandGroups];
-  logic [CandLowW-1:0] cand_low_q[CandGroups];
-  logic [CandGroups-1:0] cand_valid_q;
-  logic [CandGroups-1:0] cand_first;  // the first group with a candidate gives the slot
-
-  always_comb begin
-    logic seen;
-    seen   = 1'b0;
-    cand_q = '0;
-    for (int unsigned g = 0; g < CandGroups; g++) begin
-      cand_first[g] = cand_valid_q[g] && !seen;
-      seen |= cand_valid_q[g];
-      cand_q |= cand_first[g] ? (SlotIdW'(g * CandGroupW) | SlotIdW'(cand_low_q[g])) : '0;
-    end
-  end
-
-  assign cand_avail = |cand_valid_q;
-
-  for (genvar g = 0; g < CandGroups; g++) begin : g_cand
-    logic [CandGroupW-1:0] pick;
-
-    assign pick = lowest_in_group(free_q[g*CandGroupW+:CandGroupW] & ~cand_hot_q[g]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cand_hot_q[g]   <= '0;
-        cand_low_q[g]   <= '0;
-        cand_valid_q[g] <= 1'b0;
-      end else if ((take && cand_first[g]) || !cand_valid_q[g]) begin
-        cand_hot_q[g]   <= pick;
-        cand_low_q[g]   <= encode_in_group(pick);
-        cand_valid_q[g] <= (pick != '0);
-      end
-    end
-  end
+  avh_free_pick #(
+      .Count(Slots)
+  ) u_slot_pick (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .free    (free_q),
+      .take    (take),
+      .avail   (slot_avail),
+      .pick    (new_slot),
+      /* verilator lint_off PINCONNECTEMPTY */  // the one-hot pick is not needed
+      .pick_hot()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // CREDITS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -155,8 +109,8 @@ module avh_probe_buffer
       free_q <= '1;
     end else begin
       if (take) begin
-        free_q[cand_q]    <= 1'b0;
-        matched_q[cand_q] <= 1'b0;
+        free_q[new_slot]    <= 1'b0;
+        matched_q[new_slot] <= 1'b0;
       end
       if (link_valid) begin
         last_q[link_slot] <= link_last;
@@ -176,7 +130,7 @@ module avh_probe_buffer
       link_q[link_slot] <= link_next;
     end
     if (take) begin
-      tag_q[cand_q] <= take_tag;
+      tag_q[new_slot] <= take_tag;
     end
   end
 
@@ -190,7 +144,7 @@ module avh_probe_buffer
       .raddr(tuple_raddr),
       .rdata(tuple_rdata),
       .we   (take),
-      .waddr(cand_q),
+      .waddr(new_slot),
       .wdata(take_tuple)
   );
 
@@ -198,7 +152,7 @@ module avh_probe_buffer
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use
   /* verilator lint_off SYNCASYNCNET */
   a_take_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> cand_avail && free_q[cand_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> slot_avail && free_q[new_slot]);
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     !drop |-> (CreditW'(Slots) - used) >= credit_q);

@@ -37,9 +37,6 @@ module avh_probe_engine
   localparam int unsigned MatchW = $clog2(SlotsPerBucket + 1);
   localparam int unsigned PendW = $clog2(Cfg.slots + 1);
   localparam int unsigned OutDepth = 2;
-  localparam int unsigned BucketPadW = AxiAddrW - IndexW - BucketAddrLsb;
-  localparam int unsigned LowW = IndexW / 2;
-  localparam int unsigned MidW = IndexW - LowW;
 
   // JOB INPUTS
   // Stop, the join type, the epoch and the table base reach every channel
@@ -65,35 +62,11 @@ module avh_probe_engine
   end
 
   // BUCKET ADDRESS
-  // Table base plus 64 times the index, added in two stages so that no carry
-  // runs through more than the upper half of the index and the bits above it
-  // in one cycle.
-  typedef struct packed {
-    logic            carry;
-    logic [LowW-1:0] low;
-  } addr_low_t;
+  logic [IndexLowW-1:0] base_low;
+  logic [BaseHighW-1:0] base_high;
 
-  logic [LowW-1:0] base_low;
-  logic [BucketPadW+MidW-1:0] base_high;
-
-  assign base_low  = table_base_q[BucketAddrLsb+:LowW];
-  assign base_high = table_base_q[AxiAddrW-1:BucketAddrLsb+LowW];
-
-  function automatic addr_low_t add_low(input logic [LowW-1:0] base, input logic [LowW-1:0] index);
-    addr_low_t result;
-    {result.carry, result.low} = {1'b0, base} + {1'b0, index};
-    return result;
-  endfunction
-
-  function automatic logic [HopW-1:0] add_high(input logic [BucketPadW+MidW-1:0] base,
-                                               input logic [MidW-1:0] index, input addr_low_t part);
-    logic [MidW-1:0] mid;
-    logic carry;
-    logic [BucketPadW-1:0] high;
-    {carry, mid} = {1'b0, base[MidW-1:0]} + {1'b0, index} + {{MidW{1'b0}}, part.carry};
-    high = base[BucketPadW+MidW-1:MidW] + {{(BucketPadW - 1) {1'b0}}, carry};
-    return {high, mid, part.low};
-  endfunction
+  assign base_low  = table_base_q[BucketAddrLsb+:IndexLowW];
+  assign base_high = table_base_q[AxiAddrW-1:BucketAddrLsb+IndexLowW];
 
   // STOP AND HALT
   // An error of this engine halts it like a stop until the phase ends, so no
@@ -237,23 +210,23 @@ module avh_probe_engine
   end
 
   // LOOKUP STAGE 1: open tag compare, bypass compare, home address, slot
-  logic                     s1_normal;
-  logic                     s1_bypass;
-  addr_low_t                s1_home;
+  logic                         s1_normal;
+  logic                         s1_bypass;
+  avh_addr_low_t                s1_home;
 
-  logic                     s2_valid_q;
-  logic                     s2_normal_q;
-  logic                     s2_absent_q;
-  logic                     s2_end_q;
-  logic      [    TagW-1:0] s2_tag_q;
-  logic      [  IndexW-1:0] s2_index_q;
-  logic      [    KeyW-1:0] s2_key_q;
-  logic      [PayloadW-1:0] s2_payload_q;
-  logic      [ SlotIdW-1:0] s2_slot_q;
-  logic      [ Entries-1:0] s2_hit_q;
-  logic                     s2_bypass_q;
-  addr_low_t                s2_home_q;
-  logic      [    HopW-1:0] s2_bucket;
+  logic                         s2_valid_q;
+  logic                         s2_normal_q;
+  logic                         s2_absent_q;
+  logic                         s2_end_q;
+  logic          [    TagW-1:0] s2_tag_q;
+  logic          [  IndexW-1:0] s2_index_q;
+  logic          [    KeyW-1:0] s2_key_q;
+  logic          [PayloadW-1:0] s2_payload_q;
+  logic          [ SlotIdW-1:0] s2_slot_q;
+  logic          [ Entries-1:0] s2_hit_q;
+  logic                         s2_bypass_q;
+  avh_addr_low_t                s2_home_q;
+  logic          [    HopW-1:0] s2_bucket;
 
   assign s1_normal = !s1_q.token && !s1_q.absent;
   assign s1_go = s1_valid_q && !s2_stall && !drop;
@@ -261,7 +234,7 @@ module avh_probe_engine
 
   // The home bucket is added in two parts: the low part and its carry here, the
   // high part in the second stage.
-  assign s1_home = add_low(base_low, s1_q.index[LowW-1:0]);
+  assign s1_home = avh_add_low(base_low, s1_q.index[IndexLowW-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,7 +263,7 @@ module avh_probe_engine
   end
 
   // LOOKUP STAGE 2: join an open entry or allocate one
-  assign s2_bucket = add_high(base_high, s2_index_q[IndexW-1:LowW], s2_home_q);
+  assign s2_bucket = avh_add_high(base_high, s2_index_q[IndexW-1:IndexLowW], s2_home_q);
 
   // An entry allocated in the previous cycle is not in the registered compare
   // result, so a probe to the same bucket right behind it joins through the bypass.
@@ -553,16 +526,16 @@ module avh_probe_engine
   // A read error is reported with its bucket address. A chain error needs the
   // home address, which is rebuilt from the entry's bucket index in two more
   // stages; read errors wait as long, so the two keep their order.
-  logic                     r_err_q;
-  avh_err_e                 r_err_code_q;
-  logic      [AxiAddrW-1:0] r_err_addr_q;
-  logic                     r_err_d_q;
-  avh_err_e                 r_err_code_d_q;
-  logic      [AxiAddrW-1:0] r_err_addr_d_q;
-  logic      [  IndexW-1:0] home_index_q;
-  logic                     chain_err_d_q;
-  addr_low_t                chain_home_d_q;
-  avh_err_t                 err_q;
+  logic                         r_err_q;
+  avh_err_e                     r_err_code_q;
+  logic          [AxiAddrW-1:0] r_err_addr_q;
+  logic                         r_err_d_q;
+  avh_err_e                     r_err_code_d_q;
+  logic          [AxiAddrW-1:0] r_err_addr_d_q;
+  logic          [  IndexW-1:0] home_index_q;
+  logic                         chain_err_d_q;
+  avh_addr_low_t                chain_home_d_q;
+  avh_err_t                     err_q;
 
   assign err_event = r_err || chain_err;
 
@@ -588,7 +561,7 @@ module avh_probe_engine
       r_err_code_d_q <= r_err_code_q;
       r_err_addr_d_q <= r_err_addr_q;
       chain_err_d_q  <= chain_err_q;
-      chain_home_d_q <= add_low(base_low, home_index_q[LowW-1:0]);
+      chain_home_d_q <= avh_add_low(base_low, home_index_q[IndexLowW-1:0]);
       if (chain_err) begin
         home_index_q <= home_index;
       end
@@ -602,7 +575,8 @@ module avh_probe_engine
         err_q.valid <= 1'b1;
         err_q.code <= ErrChain;
         err_q.addr <= {
-          add_high(base_high, home_index_q[IndexW-1:LowW], chain_home_d_q), BucketAddrLsb'(0)
+          avh_add_high(base_high, home_index_q[IndexW-1:IndexLowW], chain_home_d_q),
+          BucketAddrLsb'(0)
         };
       end
     end

@@ -74,13 +74,13 @@ module avh_probe_table
   logic [    IndexW-1:0] tag_q                                              [Entries];
   logic [BucketNumW-1:0] bucket_q                                           [Entries];
   logic [   SlotIdW-1:0] head_q                                             [Entries];
-  logic [      EntW-1:0] cand_q;
-  logic                  cand_avail;
+  logic [      EntW-1:0] new_entry;
+  logic                  entry_avail;
   logic [   CreditW-1:0] credit_q;
 
   assign open        = open_q;
   assign entry_ok    = (credit_q != '0);
-  assign alloc_entry = cand_q;
+  assign alloc_entry = new_entry;
 
   // OPEN TAG COMPARE
   always_comb begin
@@ -97,66 +97,20 @@ module avh_probe_table
     end
   end
 
-  // FREE ENTRY CANDIDATES
-  // Each group of 16 entries keeps a free entry picked a cycle ahead from
-  // registers, other than the one it holds, and moves on when it is used.
-  localparam int unsigned CandGroupW = (Entries < 16) ? Entries : 16;
-  localparam int unsigned CandGroups = Entries / CandGroupW;
-  localparam int unsigned CandLowW = $clog2(CandGroupW);
-
-  function automatic logic [CandGroupW-1:0] lowest_in_group(input logic [CandGroupW-1:0] bits);
-    logic [CandGroupW-1:0] below;
-    below = bits << 1;
-    for (int unsigned d = 1; d < CandGroupW; d <<= 1) begin
-      below |= below << d;
-    end
-    return bits & ~below;
-  endfunction
-
-  function automatic logic [CandLowW-1:0] encode_in_group(input logic [CandGroupW-1:0] onehot);
-    logic [CandLowW-1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < CandGroupW; i++) begin
-      index |= onehot[i] ? CandLowW'(i) : '0;
-    end
-    return index;
-  endfunction
-
-  logic [CandGroupW-1:0] cand_hot_q[CandGroups];
-  logic [CandLowW-1:0] cand_low_q[CandGroups];
-  logic [CandGroups-1:0] cand_valid_q;
-  logic [CandGroups-1:0] cand_first;  // the first group with a candidate gives the entry
-
-  always_comb begin
-    logic seen;
-    seen   = 1'b0;
-    cand_q = '0;
-    for (int unsigned g = 0; g < CandGroups; g++) begin
-      cand_first[g] = cand_valid_q[g] && !seen;
-      seen |= cand_valid_q[g];
-      cand_q |= cand_first[g] ? (EntW'(g * CandGroupW) | EntW'(cand_low_q[g])) : '0;
-    end
-  end
-
-  assign cand_avail = |cand_valid_q;
-
-  for (genvar g = 0; g < CandGroups; g++) begin : g_cand
-    logic [CandGroupW-1:0] pick;
-
-    assign pick = lowest_in_group(free_q[g*CandGroupW+:CandGroupW] & ~cand_hot_q[g]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cand_hot_q[g]   <= '0;
-        cand_low_q[g]   <= '0;
-        cand_valid_q[g] <= 1'b0;
-      end else if ((alloc_valid && cand_first[g]) || !cand_valid_q[g]) begin
-        cand_hot_q[g]   <= pick;
-        cand_low_q[g]   <= encode_in_group(pick);
-        cand_valid_q[g] <= (pick != '0);
-      end
-    end
-  end
+  // FREE ENTRY PICK
+  avh_free_pick #(
+      .Count(Entries)
+  ) u_entry_pick (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .free    (free_q),
+      .take    (alloc_valid),
+      .avail   (entry_avail),
+      .pick    (new_entry),
+      /* verilator lint_off PINCONNECTEMPTY */  // the one-hot pick is not needed
+      .pick_hot()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,9 +320,9 @@ module avh_probe_table
       rd_err_q  <= '0;
     end else begin
       if (alloc_valid) begin
-        free_q[cand_q]    <= 1'b0;
-        open_q[cand_q]    <= 1'b1;
-        ar_pend_q[cand_q] <= 1'b1;
+        free_q[new_entry]    <= 1'b0;
+        open_q[new_entry]    <= 1'b1;
+        ar_pend_q[new_entry] <= 1'b1;
       end
       if (hop_valid) begin
         ar_pend_q[chain_entry] <= 1'b1;
@@ -416,18 +370,18 @@ module avh_probe_table
       alloc_entry_q <= '0;
     end else begin
       alloc_q       <= alloc_valid;
-      alloc_entry_q <= cand_q;
+      alloc_entry_q <= new_entry;
     end
   end
 
   always_ff @(posedge clk) begin
     alloc_bucket_q <= alloc_bucket;
-    if (cand_avail) begin
-      tag_q[cand_q]       <= alloc_index;
-      head_q[cand_q]      <= commit_slot;
-      hops_low_q[cand_q]  <= '0;
-      hops_high_q[cand_q] <= '0;
-      at_limit_q[cand_q]  <= 1'b0;
+    if (entry_avail) begin
+      tag_q[new_entry]       <= alloc_index;
+      head_q[new_entry]      <= commit_slot;
+      hops_low_q[new_entry]  <= '0;
+      hops_high_q[new_entry] <= '0;
+      at_limit_q[new_entry]  <= 1'b0;
     end
     for (int unsigned e = 0; e < Entries; e++) begin
       if (join_valid && join_sel[e]) begin
@@ -505,7 +459,7 @@ module avh_probe_table
   ));
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_valid |-> cand_avail && free_q[cand_q]);
+    alloc_valid |-> entry_avail && free_q[new_entry]);
   a_join_open :
   assert property (@(posedge clk) disable iff (!rst_n) join_valid |-> $onehot(
       join_sel

@@ -1,6 +1,7 @@
 ../../../rtl/avh_pkg.sv
 ../../../rtl/common/avh_fifo.sv
 ../../../rtl/common/avh_rr_arb.sv
+../../../rtl/common/avh_free_pick.sv
 ../../../rtl/common/avh_ram_1p.sv
 ../../../rtl/common/avh_ram_1r1w.sv
 -F ../../../rtl/avh_macros_sim.f
