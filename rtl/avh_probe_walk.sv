@@ -215,21 +215,21 @@ module avh_probe_walk
   assign hop_addr      = {chain_addr_q, BucketAddrLsb'(0)};
 
   // EMIT
-  logic             want;
-  logic             last_record;
-  logic             matched_any;
-  logic [      1:0] rest_pick;
-  logic [MaskW-1:0] rest_low;
+  logic                want;
+  logic                last_record;
+  logic                matched_any;
+  logic [   MaskW-1:0] rest_low;
+  logic [PayloadW-1:0] rest_payload;
 
   assign matched_any = emit_matched || (e_match_q != '0);
 
+  // Lowest remaining match, then its payload by AND-OR
   always_comb begin
-    rest_pick = 2'd0;
-    for (int unsigned j = MaskW; j > 0; j--) begin
-      if (e_rest_q[j-1]) rest_pick = 2'(j - 1);
+    rest_low = e_rest_q & ~(e_rest_q - MaskW'(1));
+    rest_payload = '0;
+    for (int unsigned j = 0; j < MaskW; j++) begin
+      rest_payload |= {PayloadW{rest_low[j]}} & e_payload_q[j];
     end
-    rest_low = '0;
-    rest_low[rest_pick] = (e_rest_q != '0);
   end
 
   always_comb begin
@@ -240,7 +240,7 @@ module avh_probe_walk
       JoinInner: begin
         want        = (e_rest_q != '0);
         last_record = ((e_rest_q & ~rest_low) == '0);
-        rec_data    = {e_tuple_q[TupleW-1:KeyW], e_payload_q[rest_pick]};
+        rec_data    = {e_tuple_q[TupleW-1:KeyW], rest_payload};
       end
       JoinSemi:  want = e_end_q && e_once_q && matched_any;
       JoinAnti:  want = e_end_q && e_once_q && !matched_any;
