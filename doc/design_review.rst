@@ -6,7 +6,7 @@ the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan raised the
 cases D1 to D5. Each row gives the case, its severity, what the design does
 about it and the test or run that covers it. Test names are those of
-``dv/tests/regress.list``; "planned" marks a test not yet in the regression.
+``dv/tests/regress.list``, and every one of them passes in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +39,7 @@ about it and the test or run that covers it. Test names are those of
      - high
      - Queueing for apply is a rule on state checked every cycle. The
        list-empty and free tests see a same-cycle append through a bypass.
-     - Murphi build model, ``tb_build_engine`` hot key, ``hot_key``
+     - ``make model`` (build model), ``tb_build_engine``, ``hot_key``
    * - R4
      - Build engines keep no batch tags, so build batches never get end
        markers and the drain into probe never ends.
@@ -60,7 +60,7 @@ about it and the test or run that covers it. Test names are those of
      - ``filter_valid`` is cleared by every build start, descriptor writes
        and stopped builds, and set only by a filter-on build entering probe.
        A probe start with the filter on and the flag clear is refused.
-     - ``tb_control``
+     - ``tb_control``, ``bloom_stale``
    * - R7
      - A second build into the same table and epoch restarts the bump
        pointer, overwrites live overflow buckets and loops a chain, so a
@@ -69,7 +69,7 @@ about it and the test or run that covers it. Test names are those of
      - Every build uses a fresh epoch (documented rule). A probe entry that
        hops more often than the overflow region has buckets raises the chain
        error.
-     - ``tb_probe_engine`` hop limit
+     - ``chain_loop``, ``tb_probe_engine``
    * - R8
      - Abort while AR or AW is presented but not accepted. The stop treats it
        as not outstanding, and the next owner of the port drops VALID or
@@ -78,14 +78,14 @@ about it and the test or run that covers it. Test names are those of
      - A transaction is outstanding from its first VALID. Stops, drains and
        owner changes wait for no VALID and zero outstanding. Asserted in the
        port mux.
-     - port mux assertions in every test; abort test planned
+     - ``abort_ready_low``, ``abort_stall``; port mux assertions in every test
    * - R9
      - A build read returns SLVERR and the engine applies inserts to the
        returned data and writes it back over a good bucket.
      - high
      - An errored read poisons its entry. It is never applied or written
        back and its tuples are dropped.
-     - ``tb_build_engine`` errors
+     - ``build_errors``, ``error_random_1`` to ``_6``, ``tb_build_engine``
    * - R10
      - Slots with links need three regfiles and two writes per cycle on a
        one-write-port macro.
@@ -106,7 +106,7 @@ about it and the test or run that covers it. Test names are those of
      - After a stop the block stays in the stopped state, taking and
        discarding input, until software writes ``resume``. Starts are
        refused before that.
-     - ``tb_control``; top-level abort test planned
+     - ``abort_leftover``, ``tb_control``
    * - D2
      - A table region that held other data can contain headers with the
        job's epoch, read as live buckets with random next pointers.
@@ -114,25 +114,26 @@ about it and the test or run that covers it. Test names are those of
      - Software must zero the home region before its first use and after
        any other use. The memory model returns random data for lines never
        written, so a test that skips the zeroing fails.
-     - every top-level test (random unwritten memory)
+     - every top-level test (the memory model returns random data for
+       lines never written)
    * - D3
      - A stop completes while an applied insert still waits to be written
        back, so the inserted count disagrees with the table.
      - high
      - A stop completes only when every engine is idle, which includes no
        image awaiting write-back.
-     - ``tb_build_engine`` stop; top-level abort test planned
+     - ``abort_sweep``, ``tb_build_engine``
    * - D4
      - A result beat stalled at abort is taken after the next job starts and
        its records are attributed to the new job.
      - medium
      - After a stop the collector sends an abort marker behind any presented
        beat and ahead of later output.
-     - ``tb_result_collector``
+     - ``abort_stall``, ``tb_result_collector``
    * - D5
      - Descriptor writes during a build can leave the Bloom filter trusted
        for another table.
      - high
      - The descriptor can be written only in the idle state. Other writes
        are refused.
-     - ``tb_control``
+     - ``registers``, ``tb_control``
