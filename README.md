@@ -69,19 +69,55 @@ batches of 4,096 tuples. All figures come from `make test` (default build).
 
 | case | target | measured |
 |---|---|---|
-| build, 2^18 unique keys (`perf_build`) | >= 2.0 tuples/cycle | 2.853 |
+| build, 2^18 unique keys (`perf_build`) | >= 2.0 tuples/cycle | 2.824 |
 | probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.931 |
-| probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.926 |
-| probe, 256-tuple batches (`perf_probe_b256`) | none | 3.870 |
+| probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.928 |
+| probe, 256-tuple batches (`perf_probe_b256`) | none | 3.865 |
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
-| probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.928 |
+| probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.925 |
+
+`make test` runs 97 tests (both builds) in about 5 minutes on 8 cores.
 
 Coverage from `make coverage`: 99.7% of RTL lines and 98.5% of RTL branches
-(Verilator's line and if/else arm points), with assertion code excluded as
-listed in `dv/coverage_waivers.txt`.
+(Verilator's line and if/else arm points) over the functional top-level and
+unit tests, with assertion code excluded as listed in
+`dv/coverage_waivers.txt`.
+
+Mutants from `make mutants`: 28 of 30 killed, 2 waived with their reasons in
+the table.
+
+Synthesis from `make synth` (default build, ASAP7 slow corner, 1739 ps,
+before placement): 2,147,475 cells, 522,722 flops, 160 macros (32
+fakeram7_64x256 bucket RAMs, 64 fakeregfile_128x64 tuple buffers, 64
+fakeram_256x64 Bloom banks), worst setup slack -159 ps with an ideal clock.
 
 ## Known issues
 
+- The clock target is missed before placement: `make synth` reports -159 ps
+  worst slack (total -286 ns) at 1739 ps after two rounds of fixes. The
+  worst paths are the probe engine's per-entry hop counters (a 64-way read,
+  an increment and a write-back with high fan-out) and the build engine's
+  lookup action stage. Registering the hop count read and duplicating the
+  action-stage flags are the next fixes.
+- Place and route, the routed-netlist equivalence check and the gate-level
+  test of a release (`make pnr`) are not written yet. The equivalence check
+  gives no answer on the full top with its internal reset synchronizer.
 - Mutant m27 (the sum of extra errors in a channel) survives and is waived:
   the tests bound `ERR_COUNT` from above only, so two errors of the probe
-  engine in one cycle are not counted exactly by any test.
+  engine in one cycle are never counted exactly by a test.
+- The top-level tests from a random initial state randomize the datapath
+  units only. Control and the predicate start from random state in their
+  unit tests, because a reset that is already low at time zero is applied by
+  the simulator only at the first clock edge, where their in-reset assertions
+  sample.
+- A drain or stop completes after eight quiet samples of the registered idle
+  signals in a row. This relies on every unit showing work within five cycles
+  of taking it, which holds for the current units but is not proved.
+- The Murphi models leave out spills, slot limits, bucket RAM port conflicts,
+  AXI handshakes, stops, errors, batch tags and epochs.
+- Performance limits found by the unit tests: a Bloom bank hit by all four
+  lanes fills at 0.5 and looks up at 1.0 lookups per cycle, and the collector
+  takes one done token per cycle, so one-beat batches close at about one per
+  16 cycles.
+- The perf tests do not run under Verilator (too slow at the coverage build's
+  `-O0`), so coverage counts the functional tests only.
