@@ -65,3 +65,11 @@ SYNTH_REPORT = $(PYTHON) $(TOOLS_HOME)/synth_report.py $(1) '$(SYNTH_MACRO_PATTE
 # the RTL. Exit 0 only for a proof; no answer (2) fails too.
 EQUIV = EQUIV_JOB_EXTRA='$(EQUIV_JOB_EXTRA)' \
   bash $(TOOLS_HOME)/equiv.sh $(1) $(2) $(3) $(SYNTH_LIBS)
+
+# TOOL PRESENCE
+# The simulator and the synthesis reader must exist; a missing tool fails.
+.PHONY: tools-check
+tools-check:
+	@for tool in $(POPPY) $(GATESYN); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
