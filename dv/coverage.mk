@@ -78,8 +78,8 @@ coverage-build:
 coverage-run:
 	@rm -rf $(COV_DIR)/run; mkdir -p $(COV_DIR)/run
 	@$(COV_REPORT) tests dv/tests/regress.list --skip '$(COV_SKIP)' >$(COV_DIR)/top-runs.txt
-	@while read -r variant name seed known args; do \
-	  echo "top-$$variant.$$name $(COV_DIR)/top-$$variant/Vsim $$name $$known $$args +SEED=$$seed +verilator+seed+$$seed"; \
+	@while read -r variant name pass seed known args; do \
+	  echo "top-$$variant.$$name $(COV_DIR)/top-$$variant/Vsim $$pass $$known $$args +SEED=$$seed +verilator+seed+$$seed"; \
 	done <$(COV_DIR)/top-runs.txt >$(COV_DIR)/runs.txt
 	@cat $(COV_DIR)/units.txt >>$(COV_DIR)/runs.txt
 	@tr '\n' '\0' <$(COV_DIR)/runs.txt | xargs -0 -n 1 -P $(JOBS) bash -c ' \

@@ -242,7 +242,8 @@ def tests(options):
         if test["top"] != options.top or re.match(options.skip, test["name"]):
             continue
         known = "known" if test.get("known") else "-"
-        print(test["variant"], test["name"], test.get("seed", "1"), known, test.get("args", ""))
+        print(test["variant"], test["name"], test.get("pass", test["name"]), test.get("seed", "1"),
+              known, test.get("args", ""))
     return 0
 
 
