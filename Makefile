@@ -1,6 +1,7 @@
 # Artvin-HJ build and check targets. Tool commands come from tools/tools.mk.
 
 SHELL := /bin/bash
+.DEFAULT_GOAL := all
 ROOT := $(abspath .)
 BUILD ?= $(ROOT)/build
 JOBS ?= $(shell nproc)
