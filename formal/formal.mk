@@ -10,7 +10,7 @@ FORMAL_RUNS := \
   build.build.prove \
   build.build.cover \
   build.writes.prove \
-  build.writes.count \
+  build.writes.bmc \
   build.writes.cover \
   probe.probe.prove \
   probe.probe.cover \
@@ -22,12 +22,6 @@ FORMAL_RUNS := \
 formal: $(FORMAL_RUNS:%=formal-%)
 	@echo "formal: all proofs passed"
 
-# Runs that fail as listed known issues: they are run and reported, but do
-# not fail the target. build.writes.prove: the induction step fails on an
-# unreachable state (the base case passes to the stated depth); a helper
-# invariant on the per-ID write records is still missing.
-FORMAL_KNOWN := build.writes.prove
-
 $(FORMAL_RUNS:%=formal-%): formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	@set -- $(subst ., ,$*); \
@@ -36,9 +30,6 @@ $(FORMAL_RUNS:%=formal-%): formal-%:
 	  if (cd formal/$$1 && timeout $(FORMAL_TIMEOUT) \
 	      sby -f -d $(FORMAL_OUT)/$$2-$$3 $$2.sby $$3) > $$log 2>&1; then \
 	    echo "formal $$2 $$3: PASS in $$(( $$(date +%s) - start )) s"; \
-	  elif [ -n "$(filter $*,$(FORMAL_KNOWN))" ]; then \
-	    echo "formal $$2 $$3: KNOWN ISSUE, fails as listed (see $$log)"; \
-	    grep -E "summary|DONE" $$log | tail -n 3; \
 	  else \
 	    echo "formal $$2 $$3: FAIL (see $$log)"; \
 	    grep -E "summary|DONE" $$log | tail -n 5; \

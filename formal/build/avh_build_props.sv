@@ -52,60 +52,60 @@ module avh_build_props
   assume property (@(posedge clk) init_q || (chan_cfg == $past(chan_cfg)));
 
   // ENGINE
-  avh_axi_req_t                                   axi_req;
-  avh_axi_rsp_t                                   axi_rsp;
-  logic                                           in_ready;
-  logic                                           res_valid;
-  logic                                           idle;
-  logic          [    Entries-1:0]                ent_valid;
-  logic          [    Entries-1:0]                ent_sent;
-  logic          [    Entries-1:0]                ent_done;
-  logic          [    Entries-1:0]                ent_free;
-  logic                                           r_held;
-  logic          [       EntW-1:0]                r_held_entry;
-  logic                                           r_held_last;
-  logic                                           pick_valid;
-  logic          [       EntW-1:0]                pick_entry;
-  logic          [    Entries-1:0]                pick_hot;
-  logic          [    Entries-1:0]                apply_entry_hot;
-  logic          [    Entries-1:0]                apply_pick;
-  logic          [  QueuePtrW-1:0]                arq_wr_ptr;
-  logic                                           arq_full;
-  logic                                           arq_empty;
-  logic          [  QueuePtrW-1:0]                awq_wr_ptr;
-  logic                                           awq_full;
-  logic                                           awq_empty;
-  logic          [    Records-1:0][     RecW-1:0] rec_link;
-  logic          [    Entries-1:0][     RecW-1:0] id_head;
-  logic          [    Entries-1:0][     RecW-1:0] id_tail;
-  logic                                           wr_push;
-  logic          [       RecW-1:0]                new_rec;
-  logic          [    Entries-1:0][   IndexW-1:0] ent_index;
-  logic                                           cmp_valid;
-  avh_entry_t                                     cmp_entry;
-  logic                                           act_valid;
-  avh_entry_t                                     act_entry;
-  logic          [    Entries-1:0]                act_hit;
-  logic                                           act_miss;
-  logic                                           act_alloc;
-  logic          [    Entries-1:0]                alloc_sel;
-  logic          [QueueCountW-1:0]                arq_count;
-  logic          [  QueuePtrW-1:0]                arq_rd_ptr;
-  logic          [ QueueDepth-1:0][     EntW-1:0] arq_id;
-  logic          [QueueCountW-1:0]                awq_count;
-  logic          [  QueuePtrW-1:0]                awq_rd_ptr;
-  logic          [ QueueDepth-1:0][     EntW-1:0] awq_id;
-  logic          [    Records-1:0]                rec_free;
-  logic          [    Entries-1:0]                wr_busy;
-  logic                                           wr_ready;
-  logic                                           b_held;
-  logic          [       EntW-1:0]                b_held_id;
-  logic          [    Entries-1:0]                pend_nonempty;
-  logic                                           apply_busy;
-  logic          [       EntW-1:0]                apply_entry;
-  logic          [            2:0]                apply_state;
-  logic                                           apply_tuple;
-  logic                                           apply_hold;
+  avh_axi_req_t                               axi_req;
+  avh_axi_rsp_t                               axi_rsp;
+  logic                                       in_ready;
+  logic                                       res_valid;
+  logic                                       idle;
+  logic         [    Entries-1:0]             ent_valid;
+  logic         [    Entries-1:0]             ent_sent;
+  logic         [    Entries-1:0]             ent_done;
+  logic         [    Entries-1:0]             ent_free;
+  logic                                       r_held;
+  logic         [       EntW-1:0]             r_held_entry;
+  logic                                       r_held_last;
+  logic                                       pick_valid;
+  logic         [       EntW-1:0]             pick_entry;
+  logic         [    Entries-1:0]             pick_hot;
+  logic         [    Entries-1:0]             apply_entry_hot;
+  logic         [    Entries-1:0]             apply_pick;
+  logic         [  QueuePtrW-1:0]             arq_wr_ptr;
+  logic                                       arq_full;
+  logic                                       arq_empty;
+  logic         [  QueuePtrW-1:0]             awq_wr_ptr;
+  logic                                       awq_full;
+  logic                                       awq_empty;
+  logic         [    Records-1:0][  RecW-1:0] rec_link;
+  logic         [    Entries-1:0][  RecW-1:0] id_head;
+  logic         [    Entries-1:0][  RecW-1:0] id_tail;
+  logic                                       wr_push;
+  logic         [       RecW-1:0]             new_rec;
+  logic         [    Entries-1:0][IndexW-1:0] ent_index;
+  logic                                       cmp_valid;
+  avh_entry_t                                 cmp_entry;
+  logic                                       act_valid;
+  avh_entry_t                                 act_entry;
+  logic         [    Entries-1:0]             act_hit;
+  logic                                       act_miss;
+  logic                                       act_alloc;
+  logic         [    Entries-1:0]             alloc_sel;
+  logic         [QueueCountW-1:0]             arq_count;
+  logic         [  QueuePtrW-1:0]             arq_rd_ptr;
+  logic         [ QueueDepth-1:0][  EntW-1:0] arq_id;
+  logic         [QueueCountW-1:0]             awq_count;
+  logic         [  QueuePtrW-1:0]             awq_rd_ptr;
+  logic         [ QueueDepth-1:0][  EntW-1:0] awq_id;
+  logic         [    Records-1:0]             rec_free;
+  logic         [    Entries-1:0]             wr_busy;
+  logic                                       wr_ready;
+  logic                                       b_held;
+  logic         [       EntW-1:0]             b_held_id;
+  logic         [    Entries-1:0]             pend_nonempty;
+  logic                                       apply_busy;
+  logic         [       EntW-1:0]             apply_entry;
+  logic         [            2:0]             apply_state;
+  logic                                       apply_tuple;
+  logic                                       apply_hold;
 
   always_comb begin
     axi_rsp          = '0;
@@ -123,77 +123,83 @@ module avh_build_props
   end
 
   avh_build_formal u_build (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .active       (active),
-      .phase_start  (phase_start),
-      .stop         (stop),
-      .epoch        (epoch),
-      .chan_cfg     (chan_cfg),
-      .in_valid     (in_valid),
-      .in_entry     (in_entry),
-      .in_ready     (in_ready),
-      .axi_req      (axi_req),
-      .axi_rsp      (axi_rsp),
-      .bram_rdata   (bram_rdata),
-      .res_ready    (res_ready),
-      .res_valid    (res_valid),
-      .idle         (idle),
-      .ent_valid    (ent_valid),
-      .ent_sent     (ent_sent),
-      .ent_done     (ent_done),
-      .ent_free     (ent_free),
-      .r_held       (r_held),
-      .r_held_entry (r_held_entry),
-      .r_held_last  (r_held_last),
-      .pick_valid   (pick_valid),
-      .pick_entry   (pick_entry),
-      .pick_hot     (pick_hot),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .active         (active),
+      .phase_start    (phase_start),
+      .stop           (stop),
+      .epoch          (epoch),
+      .chan_cfg       (chan_cfg),
+      .in_valid       (in_valid),
+      .in_entry       (in_entry),
+      .in_ready       (in_ready),
+      .axi_req        (axi_req),
+      .axi_rsp        (axi_rsp),
+      .bram_rdata     (bram_rdata),
+      .res_ready      (res_ready),
+      .res_valid      (res_valid),
+      .idle           (idle),
+      .ent_valid      (ent_valid),
+      .ent_sent       (ent_sent),
+      .ent_done       (ent_done),
+      .ent_free       (ent_free),
+      .r_held         (r_held),
+      .r_held_entry   (r_held_entry),
+      .r_held_last    (r_held_last),
+      .pick_valid     (pick_valid),
+      .pick_entry     (pick_entry),
+      .pick_hot       (pick_hot),
       .apply_entry_hot(apply_entry_hot),
-      .apply_pick   (apply_pick),
-      .arq_wr_ptr   (arq_wr_ptr),
-      .arq_full     (arq_full),
-      .arq_empty    (arq_empty),
-      .awq_wr_ptr   (awq_wr_ptr),
-      .awq_full     (awq_full),
-      .awq_empty    (awq_empty),
-      .rec_link     (rec_link),
-      .id_head      (id_head),
-      .id_tail      (id_tail),
-      .wr_push      (wr_push),
-      .new_rec      (new_rec),
-      .ent_index    (ent_index),
-      .cmp_valid    (cmp_valid),
-      .cmp_entry    (cmp_entry),
-      .act_valid    (act_valid),
-      .act_entry    (act_entry),
-      .act_hit      (act_hit),
-      .act_miss     (act_miss),
-      .act_alloc    (act_alloc),
-      .alloc_sel    (alloc_sel),
-      .arq_count    (arq_count),
-      .arq_rd_ptr   (arq_rd_ptr),
-      .arq_id       (arq_id),
-      .awq_count    (awq_count),
-      .awq_rd_ptr   (awq_rd_ptr),
-      .awq_id       (awq_id),
-      .rec_free     (rec_free),
-      .wr_busy      (wr_busy),
-      .wr_ready     (wr_ready),
-      .b_held       (b_held),
-      .b_held_id    (b_held_id),
-      .pend_nonempty(pend_nonempty),
-      .apply_busy   (apply_busy),
-      .apply_entry  (apply_entry),
-      .apply_state  (apply_state),
-      .apply_tuple  (apply_tuple),
-      .apply_hold   (apply_hold)
+      .apply_pick     (apply_pick),
+      .arq_wr_ptr     (arq_wr_ptr),
+      .arq_full       (arq_full),
+      .arq_empty      (arq_empty),
+      .awq_wr_ptr     (awq_wr_ptr),
+      .awq_full       (awq_full),
+      .awq_empty      (awq_empty),
+      .rec_link       (rec_link),
+      .id_head        (id_head),
+      .id_tail        (id_tail),
+      .wr_push        (wr_push),
+      .new_rec        (new_rec),
+      .ent_index      (ent_index),
+      .cmp_valid      (cmp_valid),
+      .cmp_entry      (cmp_entry),
+      .act_valid      (act_valid),
+      .act_entry      (act_entry),
+      .act_hit        (act_hit),
+      .act_miss       (act_miss),
+      .act_alloc      (act_alloc),
+      .alloc_sel      (alloc_sel),
+      .arq_count      (arq_count),
+      .arq_rd_ptr     (arq_rd_ptr),
+      .arq_id         (arq_id),
+      .awq_count      (awq_count),
+      .awq_rd_ptr     (awq_rd_ptr),
+      .awq_id         (awq_id),
+      .rec_free       (rec_free),
+      .wr_busy        (wr_busy),
+      .wr_ready       (wr_ready),
+      .b_held         (b_held),
+      .b_held_id      (b_held_id),
+      .pend_nonempty  (pend_nonempty),
+      .apply_busy     (apply_busy),
+      .apply_entry    (apply_entry),
+      .apply_state    (apply_state),
+      .apply_tuple    (apply_tuple),
+      .apply_hold     (apply_hold)
   );
 
   // CONTROL: a phase starts, the owner changes and a stop ends only while the
   // engine is idle
   assume property (@(posedge clk) !rst_n || !phase_start || idle);
-  assume property (@(posedge clk) init_q || !$past(rst_n) || (active == $past(active)) || $past(idle));
+  assume property (@(posedge clk) init_q || !$past(
+      rst_n
+  ) || (active == $past(
+      active
+  )) || $past(
+      idle
+  ));
   assume property (@(posedge clk) init_q || !$past(rst_n) || stop || !$past(stop) || $past(idle));
 
   // PORT BOOKKEEPING: transactions per ID as seen on the AXI port
@@ -205,9 +211,9 @@ module avh_build_props
   logic [       EntW-1:0] aw_entry;
   logic [       EntW-1:0] r_entry;
   logic [       EntW-1:0] b_entry;
-  logic [ ReadCountW-1:0] rd_port_q   [Entries];
+  logic [ ReadCountW-1:0] rd_port_q                                 [Entries];
   logic [    Entries-1:0] rd_mid_q;  // first beat of the read taken
-  logic [WriteCountW-1:0] wr_port_q   [Entries];
+  logic [WriteCountW-1:0] wr_port_q                                 [Entries];
 
   assign ar_fire  = axi_req.ar_valid && ar_ready;
   assign aw_fire  = axi_req.aw_valid && aw_ready;
@@ -245,13 +251,26 @@ module avh_build_props
       (r_last == rd_mid_q[r_entry])));
   assume property (@(posedge clk)
     !b_valid || ((32'(b_id) < Entries) && (wr_port_q[b_entry] != '0)));
-  assume property (@(posedge clk)
-    init_q || !rst_n || !$past(rst_n) || !$past(r_valid && !axi_req.r_ready) ||
-      (r_valid && (r_id == $past(r_id)) && (r_last == $past(r_last)) &&
-        (r_resp == $past(r_resp))));
-  assume property (@(posedge clk)
-    init_q || !rst_n || !$past(rst_n) || !$past(b_valid && !axi_req.b_ready) ||
-      (b_valid && (b_id == $past(b_id)) && (b_resp == $past(b_resp))));
+  assume property (@(posedge clk) init_q || !rst_n || !$past(
+      rst_n
+  ) || !$past(
+      r_valid && !axi_req.r_ready
+  ) || (r_valid && (r_id == $past(
+      r_id
+  )) && (r_last == $past(
+      r_last
+  )) && (r_resp == $past(
+      r_resp
+  ))));
+  assume property (@(posedge clk) init_q || !rst_n || !$past(
+      rst_n
+  ) || !$past(
+      b_valid && !axi_req.b_ready
+  ) || (b_valid && (b_id == $past(
+      b_id
+  )) && (b_resp == $past(
+      b_resp
+  ))));
 
   // DESIGN-SIDE COUNTS
   logic [Entries-1:0] ar_shown;  // presented on AR
@@ -268,11 +287,11 @@ module avh_build_props
     port_reads  = '0;
     entry_reads = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      ar_shown[e]  = axi_req.ar_valid && (ar_entry == EntW'(e));
+      ar_shown[e] = axi_req.ar_valid && (ar_entry == EntW'(e));
       b_pending[e] = b_held && (b_held_id == EntW'(e));
       r_last_held[e] = r_held && r_held_last && (r_held_entry == EntW'(e));
-      arq_hits[e]  = '0;
-      awq_hits[e]  = '0;
+      arq_hits[e] = '0;
+      awq_hits[e] = '0;
       for (int unsigned k = 0; k < QueueDepth; k++) begin
         if ((k < 32'(arq_count)) && (arq_id[QueuePtrW'(arq_rd_ptr+QueuePtrW'(k))] == EntW'(e))) begin
           arq_hits[e] += 1'b1;

@@ -4,7 +4,6 @@ module avh_build_writes_props
 #(
     parameter int unsigned MemoryWrites = MaxEntries,  // writes the memory holds at most
     parameter bit Count = 1'b0,  // check the record count (bounded run)
-    parameter bit AnyPick = 1'b0,  // the record pick is cut: any free record may be taken
     localparam int unsigned Entries = AvhCfgFormal.entries,
     localparam int unsigned Records = MaxEntries,
     localparam int unsigned QueueDepth = 4,
@@ -25,7 +24,7 @@ module avh_build_writes_props
     input logic              b_valid,
     input logic [AxiIdW-1:0] b_id,
     input logic [       1:0] b_resp,
-    input logic [  RecW-1:0] watch    // the record whose invariant is proved, held for the run
+    input logic [  RecW-1:0] watch      // the record whose invariant is proved, held for the run
 );
 
   localparam int unsigned WriteCountW = $clog2(Records + 1) + 1;
@@ -45,30 +44,30 @@ module avh_build_writes_props
   end
 
   // WRITE QUEUE; the apply unit pushes only when the queue is ready
-  logic                                         push_ready;
-  logic                                         aw_valid;
-  avh_axi_ax_t                                  aw;
-  logic                                         w_valid;
-  avh_axi_b_t                                   b;
-  logic                                         b_ready;
-  logic        [     Entries-1:0]               busy;
-  logic                                         empty;
-  logic        [ QueueCountW-1:0]               awq_count;
-  logic        [   QueuePtrW-1:0]               awq_rd_ptr;
-  logic        [   QueuePtrW-1:0]               awq_wr_ptr;
-  logic                                         awq_full;
-  logic                                         awq_empty;
-  logic        [  QueueDepth-1:0][    EntW-1:0] awq_id;
-  logic                                         b_held;
-  logic        [        EntW-1:0]               b_held_id;
-  logic        [     Records-1:0]               rec_free;
-  logic        [     Records-1:0][    RecW-1:0] rec_link;
-  logic        [     Entries-1:0][    RecW-1:0] id_head;
-  logic        [     Entries-1:0][    RecW-1:0] id_tail;
-  logic        [        RecW-1:0]               new_rec;
-  logic        [  PickGroups-1:0]               pick_valid;
-  logic        [  PickGroups-1:0][   PickW-1:0] pick_low;
-  logic        [  PickGroups-1:0][PickGroupW-1:0] pick_hot;
+  logic                                          push_ready;
+  logic                                          aw_valid;
+  avh_axi_ax_t                                   aw;
+  logic                                          w_valid;
+  avh_axi_b_t                                    b;
+  logic                                          b_ready;
+  logic        [    Entries-1:0]                 busy;
+  logic                                          empty;
+  logic        [QueueCountW-1:0]                 awq_count;
+  logic        [  QueuePtrW-1:0]                 awq_rd_ptr;
+  logic        [  QueuePtrW-1:0]                 awq_wr_ptr;
+  logic                                          awq_full;
+  logic                                          awq_empty;
+  logic        [ QueueDepth-1:0][      EntW-1:0] awq_id;
+  logic                                          b_held;
+  logic        [       EntW-1:0]                 b_held_id;
+  logic        [    Records-1:0]                 rec_free;
+  logic        [    Records-1:0][      RecW-1:0] rec_link;
+  logic        [    Entries-1:0][      RecW-1:0] id_head;
+  logic        [    Entries-1:0][      RecW-1:0] id_tail;
+  logic        [       RecW-1:0]                 new_rec;
+  logic        [ PickGroups-1:0]                 pick_valid;
+  logic        [ PickGroups-1:0][     PickW-1:0] pick_low;
+  logic        [ PickGroups-1:0][PickGroupW-1:0] pick_hot;
 
   always_comb begin
     a_push_ready : assume (!push || push_ready);
@@ -182,9 +181,9 @@ module avh_build_writes_props
   end
 
   // COUNTS
-  logic [QueueCountW-1:0] awq_hits [Entries];
+  logic [QueueCountW-1:0] awq_hits     [Entries];
   logic [    Entries-1:0] b_pending;
-  logic [       SumW-1:0] tracked  [Entries];
+  logic [       SumW-1:0] tracked      [Entries];
   logic [       SumW-1:0] records_used;
   logic [       SumW-1:0] port_writes;
 
@@ -260,7 +259,8 @@ module avh_build_writes_props
 
   always_comb begin
     if (rst_n) begin
-      h_queue : assert ((32'(awq_count) <= QueueDepth) && (awq_full == (32'(awq_count) == QueueDepth)) &&
+      h_queue :
+      assert ((32'(awq_count) <= QueueDepth) && (awq_full == (32'(awq_count) == QueueDepth)) &&
       (awq_empty == (awq_count == '0)) &&
       (awq_wr_ptr == QueuePtrW'(awq_rd_ptr + QueuePtrW'(awq_count))) &&
       (aw_valid == !awq_empty) && (aw_entry == awq_id[awq_rd_ptr]));
@@ -271,7 +271,8 @@ module avh_build_writes_props
     // The list runs from head to tail in rank order and has one record per write
     always_comb begin
       if (rst_n) begin
-        h_ends : assert (!busy[e] || (!rec_free[id_head[e]] && (owner_q[id_head[e]] == EntW'(e)) &&
+        h_ends :
+        assert (!busy[e] || (!rec_free[id_head[e]] && (owner_q[id_head[e]] == EntW'(e)) &&
         !rec_free[id_tail[e]] && (owner_q[id_tail[e]] == EntW'(e)) &&
         (SumW'(rank_q[id_tail[e]] - rank_q[id_head[e]]) == SumW'(tracked[e] - 1'b1)) &&
         (pushed_q[e] == SumW'(rank_q[id_tail[e]] + 1'b1))));
@@ -279,18 +280,13 @@ module avh_build_writes_props
     end
   end
 
-  if (AnyPick) begin : g_any_pick
+  // Candidates of the record pick are free
+  for (genvar g = 0; g < PickGroups; g++) begin : g_pick
     always_comb begin
-      a_any_pick : assume (!push || rec_free[new_rec]);
-    end
-  end else begin : g_pick
-    // Candidates of the record pick are free
-    for (genvar g = 0; g < PickGroups; g++) begin : g_group
-      always_comb begin
-        if (rst_n) begin
-          h_pick : assert ((pick_valid[g] ? (rec_free[g*PickGroupW+32'(pick_low[g])] &&
-          (pick_hot[g] == (PickGroupW'(1) << pick_low[g]))) : (pick_hot[g] == '0)));
-        end
+      if (rst_n) begin
+        h_pick :
+        assert (pick_valid[g] ? (rec_free[g*PickGroupW+32'(pick_low[g])] &&
+            (pick_hot[g] == (PickGroupW'(1) << pick_low[g]))) : (pick_hot[g] == '0));
       end
     end
   end
@@ -328,12 +324,17 @@ module avh_build_writes_props
 
   assign watch_owner = owner_q[watch];
 
-  // The records the cycle's pushes and responses touch
-  assign touched_ok = record_ok(pred_q[watch]) && record_ok(rec_link[watch]) &&
-      record_ok(id_head[watch_owner]) && record_ok(id_tail[watch_owner]) &&
-      record_ok(id_head[b_held_id]) && record_ok(id_tail[b_held_id]) &&
-      record_ok(rec_link[id_head[b_held_id]]) && record_ok(id_head[push_id]) &&
-      record_ok(id_tail[push_id]);
+  // The records the step needs: the watched record's predecessor, the head
+  // and tail a response acts on and the tail a push extends
+  assign touched_ok = record_ok(
+      pred_q[watch]
+  ) && record_ok(
+      id_head[b_held_id]
+  ) && record_ok(
+      id_tail[b_held_id]
+  ) && record_ok(
+      id_tail[push_id]
+  );
 
   always_ff @(posedge clk) begin
     watch_q      <= watch;

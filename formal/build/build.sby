@@ -1,13 +1,11 @@
 [tasks]
 prove
-pdr
 bmc
 cover
 
 [options]
 prove: mode prove
 prove: depth 2
-pdr: mode prove
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
@@ -15,7 +13,6 @@ cover: depth 24
 
 [engines]
 prove: smtbmc bitwuzla
-pdr: abc pdr
 bmc: smtbmc yices
 cover: smtbmc yices
 

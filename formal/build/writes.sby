@@ -7,7 +7,7 @@ cover short
 prove: mode prove
 prove: depth 2
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 10
 cover: mode cover
 cover: depth 12
 

@@ -52,76 +52,76 @@ module avh_probe_props
   assume property (@(posedge clk) init_q || (chan_cfg == $past(chan_cfg)));
 
   // ENGINE
-  avh_axi_req_t                             axi_req;
-  avh_axi_rsp_t                             axi_rsp;
-  logic                                     in_ready;
-  logic                                     res_valid;
-  logic                                     idle;
-  logic         [Entries-1:0]               ent_free;
-  logic         [Entries-1:0]               ent_open;
-  logic         [Entries-1:0]               ent_ar_pend;
-  logic         [Entries-1:0]               ent_rd_out;
-  logic         [Entries-1:0][  IndexW-1:0] ent_tag;
-  logic                                     alloc_valid;
-  logic         [   EntW-1:0]               alloc_entry;
-  logic                                     release_valid;
-  logic                                     hop_valid;
-  logic         [   EntW-1:0]               chain_entry;
-  logic                                     drop;
-  logic                                     halted;
-  logic         [Entries-1:0]               ent_rd_err;
-  logic                                     s1_valid;
-  avh_entry_t                               s1_entry;
-  logic                                     s2_valid;
-  logic                                     s2_normal;
-  logic                                     s2_absent;
-  logic         [ IndexW-1:0]               s2_index;
-  logic         [Entries-1:0]               s2_hit;
-  logic                                     s2_bypass;
-  logic                                     last_alloc;
-  logic         [   EntW-1:0]               last_alloc_entry;
-  logic         [     EntW:0]               credit;
-  logic                                     cand_valid;
-  logic         [   EntW-1:0]               cand;
-  logic         [Entries-1:0]               cand_hot;
-  logic                                     alloc_held;
-  logic         [   EntW-1:0]               alloc_held_entry;
-  logic         [     EntW:0]               new_count;
-  logic         [   EntW-1:0]               new_rd_ptr;
-  logic         [   EntW-1:0]               new_wr_ptr;
-  logic                                     new_full;
-  logic                                     new_empty;
-  logic         [Entries-1:0][    EntW-1:0] new_id;
-  logic         [     EntW:0]               hop_count;
-  logic         [   EntW-1:0]               hop_rd_ptr;
-  logic         [   EntW-1:0]               hop_wr_ptr;
-  logic                                     hop_full;
-  logic                                     hop_empty;
-  logic         [Entries-1:0][    EntW-1:0] hop_id;
-  logic                                     r_held;
-  logic         [   EntW-1:0]               r_held_entry;
-  logic                                     r_held_last;
-  logic                                     ar_held;
-  logic         [   EntW-1:0]               ar_held_entry;
-  logic         [     EntW:0]               land_count;
-  logic         [   EntW-1:0]               land_rd_ptr;
-  logic         [   EntW-1:0]               land_wr_ptr;
-  logic                                     land_full;
-  logic                                     land_empty;
-  logic         [Entries-1:0][    EntW-1:0] land_id;
-  logic                                     d_valid;
-  logic         [   EntW-1:0]               d_entry;
-  logic                                     d_first;
-  logic                                     c_valid;
-  logic         [   EntW-1:0]               c_entry;
-  logic                                     c_last;
-  logic                                     e_valid;
-  logic                                     chain_valid;
-  logic                                     chain_err;
-  logic                                     walk_moved;
-  logic         [        1:0]               out_count;
-  logic                                     out_full;
-  logic                                     out_empty;
+  avh_axi_req_t                           axi_req;
+  avh_axi_rsp_t                           axi_rsp;
+  logic                                   in_ready;
+  logic                                   res_valid;
+  logic                                   idle;
+  logic         [Entries-1:0]             ent_free;
+  logic         [Entries-1:0]             ent_open;
+  logic         [Entries-1:0]             ent_ar_pend;
+  logic         [Entries-1:0]             ent_rd_out;
+  logic         [Entries-1:0][IndexW-1:0] ent_tag;
+  logic                                   alloc_valid;
+  logic         [   EntW-1:0]             alloc_entry;
+  logic                                   release_valid;
+  logic                                   hop_valid;
+  logic         [   EntW-1:0]             chain_entry;
+  logic                                   drop;
+  logic                                   halted;
+  logic         [Entries-1:0]             ent_rd_err;
+  logic                                   s1_valid;
+  avh_entry_t                             s1_entry;
+  logic                                   s2_valid;
+  logic                                   s2_normal;
+  logic                                   s2_absent;
+  logic         [ IndexW-1:0]             s2_index;
+  logic         [Entries-1:0]             s2_hit;
+  logic                                   s2_bypass;
+  logic                                   last_alloc;
+  logic         [   EntW-1:0]             last_alloc_entry;
+  logic         [     EntW:0]             credit;
+  logic                                   cand_valid;
+  logic         [   EntW-1:0]             cand;
+  logic         [Entries-1:0]             cand_hot;
+  logic                                   alloc_held;
+  logic         [   EntW-1:0]             alloc_held_entry;
+  logic         [     EntW:0]             new_count;
+  logic         [   EntW-1:0]             new_rd_ptr;
+  logic         [   EntW-1:0]             new_wr_ptr;
+  logic                                   new_full;
+  logic                                   new_empty;
+  logic         [Entries-1:0][  EntW-1:0] new_id;
+  logic         [     EntW:0]             hop_count;
+  logic         [   EntW-1:0]             hop_rd_ptr;
+  logic         [   EntW-1:0]             hop_wr_ptr;
+  logic                                   hop_full;
+  logic                                   hop_empty;
+  logic         [Entries-1:0][  EntW-1:0] hop_id;
+  logic                                   r_held;
+  logic         [   EntW-1:0]             r_held_entry;
+  logic                                   r_held_last;
+  logic                                   ar_held;
+  logic         [   EntW-1:0]             ar_held_entry;
+  logic         [     EntW:0]             land_count;
+  logic         [   EntW-1:0]             land_rd_ptr;
+  logic         [   EntW-1:0]             land_wr_ptr;
+  logic                                   land_full;
+  logic                                   land_empty;
+  logic         [Entries-1:0][  EntW-1:0] land_id;
+  logic                                   d_valid;
+  logic         [   EntW-1:0]             d_entry;
+  logic                                   d_first;
+  logic                                   c_valid;
+  logic         [   EntW-1:0]             c_entry;
+  logic                                   c_last;
+  logic                                   e_valid;
+  logic                                   chain_valid;
+  logic                                   chain_err;
+  logic                                   walk_moved;
+  logic         [        1:0]             out_count;
+  logic                                   out_full;
+  logic                                   out_empty;
 
   always_comb begin
     axi_rsp          = '0;
@@ -134,95 +134,100 @@ module avh_probe_props
   end
 
   avh_probe_formal u_probe (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .active       (active),
-      .phase_start  (phase_start),
-      .stop         (stop),
-      .join_type    (join_type),
-      .epoch        (epoch),
-      .chan_cfg     (chan_cfg),
-      .in_valid     (in_valid),
-      .in_entry     (in_entry),
-      .in_ready     (in_ready),
-      .axi_req      (axi_req),
-      .axi_rsp      (axi_rsp),
-      .bram_rdata   (bram_rdata),
-      .res_valid    (res_valid),
-      .res_ready    (res_ready),
-      .idle         (idle),
-      .ent_free     (ent_free),
-      .ent_open     (ent_open),
-      .ent_ar_pend  (ent_ar_pend),
-      .ent_rd_out   (ent_rd_out),
-      .ent_tag      (ent_tag),
-      .alloc_valid  (alloc_valid),
-      .alloc_entry  (alloc_entry),
-      .release_valid(release_valid),
-      .hop_valid    (hop_valid),
-      .chain_entry  (chain_entry),
-      .drop         (drop),
-      .halted       (halted),
-      .ent_rd_err   (ent_rd_err),
-      .s1_valid     (s1_valid),
-      .s1_entry     (s1_entry),
-      .s2_valid     (s2_valid),
-      .s2_normal    (s2_normal),
-      .s2_absent    (s2_absent),
-      .s2_index     (s2_index),
-      .s2_hit       (s2_hit),
-      .s2_bypass    (s2_bypass),
-      .last_alloc   (last_alloc),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .active          (active),
+      .phase_start     (phase_start),
+      .stop            (stop),
+      .join_type       (join_type),
+      .epoch           (epoch),
+      .chan_cfg        (chan_cfg),
+      .in_valid        (in_valid),
+      .in_entry        (in_entry),
+      .in_ready        (in_ready),
+      .axi_req         (axi_req),
+      .axi_rsp         (axi_rsp),
+      .bram_rdata      (bram_rdata),
+      .res_valid       (res_valid),
+      .res_ready       (res_ready),
+      .idle            (idle),
+      .ent_free        (ent_free),
+      .ent_open        (ent_open),
+      .ent_ar_pend     (ent_ar_pend),
+      .ent_rd_out      (ent_rd_out),
+      .ent_tag         (ent_tag),
+      .alloc_valid     (alloc_valid),
+      .alloc_entry     (alloc_entry),
+      .release_valid   (release_valid),
+      .hop_valid       (hop_valid),
+      .chain_entry     (chain_entry),
+      .drop            (drop),
+      .halted          (halted),
+      .ent_rd_err      (ent_rd_err),
+      .s1_valid        (s1_valid),
+      .s1_entry        (s1_entry),
+      .s2_valid        (s2_valid),
+      .s2_normal       (s2_normal),
+      .s2_absent       (s2_absent),
+      .s2_index        (s2_index),
+      .s2_hit          (s2_hit),
+      .s2_bypass       (s2_bypass),
+      .last_alloc      (last_alloc),
       .last_alloc_entry(last_alloc_entry),
-      .credit       (credit),
-      .cand_valid   (cand_valid),
-      .cand         (cand),
-      .cand_hot     (cand_hot),
-      .alloc_held   (alloc_held),
+      .credit          (credit),
+      .cand_valid      (cand_valid),
+      .cand            (cand),
+      .cand_hot        (cand_hot),
+      .alloc_held      (alloc_held),
       .alloc_held_entry(alloc_held_entry),
-      .new_count    (new_count),
-      .new_rd_ptr   (new_rd_ptr),
-      .new_wr_ptr   (new_wr_ptr),
-      .new_full     (new_full),
-      .new_empty    (new_empty),
-      .new_id       (new_id),
-      .hop_count    (hop_count),
-      .hop_rd_ptr   (hop_rd_ptr),
-      .hop_wr_ptr   (hop_wr_ptr),
-      .hop_full     (hop_full),
-      .hop_empty    (hop_empty),
-      .hop_id       (hop_id),
-      .r_held       (r_held),
-      .r_held_entry (r_held_entry),
-      .r_held_last  (r_held_last),
-      .ar_held      (ar_held),
-      .ar_held_entry(ar_held_entry),
-      .land_count   (land_count),
-      .land_rd_ptr  (land_rd_ptr),
-      .land_wr_ptr  (land_wr_ptr),
-      .land_full    (land_full),
-      .land_empty   (land_empty),
-      .land_id      (land_id),
-      .d_valid      (d_valid),
-      .d_entry      (d_entry),
-      .d_first      (d_first),
-      .c_valid      (c_valid),
-      .c_entry      (c_entry),
-      .c_last       (c_last),
-      .e_valid      (e_valid),
-      .chain_valid  (chain_valid),
-      .chain_err    (chain_err),
-      .walk_moved   (walk_moved),
-      .out_count    (out_count),
-      .out_full     (out_full),
-      .out_empty    (out_empty)
+      .new_count       (new_count),
+      .new_rd_ptr      (new_rd_ptr),
+      .new_wr_ptr      (new_wr_ptr),
+      .new_full        (new_full),
+      .new_empty       (new_empty),
+      .new_id          (new_id),
+      .hop_count       (hop_count),
+      .hop_rd_ptr      (hop_rd_ptr),
+      .hop_wr_ptr      (hop_wr_ptr),
+      .hop_full        (hop_full),
+      .hop_empty       (hop_empty),
+      .hop_id          (hop_id),
+      .r_held          (r_held),
+      .r_held_entry    (r_held_entry),
+      .r_held_last     (r_held_last),
+      .ar_held         (ar_held),
+      .ar_held_entry   (ar_held_entry),
+      .land_count      (land_count),
+      .land_rd_ptr     (land_rd_ptr),
+      .land_wr_ptr     (land_wr_ptr),
+      .land_full       (land_full),
+      .land_empty      (land_empty),
+      .land_id         (land_id),
+      .d_valid         (d_valid),
+      .d_entry         (d_entry),
+      .d_first         (d_first),
+      .c_valid         (c_valid),
+      .c_entry         (c_entry),
+      .c_last          (c_last),
+      .e_valid         (e_valid),
+      .chain_valid     (chain_valid),
+      .chain_err       (chain_err),
+      .walk_moved      (walk_moved),
+      .out_count       (out_count),
+      .out_full        (out_full),
+      .out_empty       (out_empty)
   );
 
   // CONTROL: a phase starts, the owner changes and a stop ends only while the
   // engine is idle
   assume property (@(posedge clk) !rst_n || !phase_start || idle);
-  assume property (@(posedge clk)
-    init_q || !$past(rst_n) || (active == $past(active)) || $past(idle && !in_valid));
+  assume property (@(posedge clk) init_q || !$past(
+      rst_n
+  ) || (active == $past(
+      active
+  )) || $past(
+      idle && !in_valid
+  ));
   assume property (@(posedge clk) init_q || !$past(rst_n) || stop || !$past(stop) || $past(idle));
 
   // PORT BOOKKEEPING: reads per ID as seen on the AXI port
@@ -230,7 +235,7 @@ module avh_probe_props
   logic                  r_fire;
   logic [      EntW-1:0] ar_entry;
   logic [      EntW-1:0] r_entry;
-  logic [ReadCountW-1:0] rd_port_q[Entries];
+  logic [ReadCountW-1:0] rd_port_q                                 [Entries];
   logic [   Entries-1:0] rd_mid_q;  // first beat of the read taken
 
   assign ar_fire  = axi_req.ar_valid && ar_ready;
@@ -260,10 +265,17 @@ module avh_probe_props
   assume property (@(posedge clk)
     !r_valid || ((32'(r_id) < Entries) && (rd_port_q[r_entry] != '0) &&
       (r_last == rd_mid_q[r_entry])));
-  assume property (@(posedge clk)
-    init_q || !rst_n || !$past(rst_n) || !$past(r_valid && !axi_req.r_ready) ||
-      (r_valid && (r_id == $past(r_id)) && (r_last == $past(r_last)) &&
-        (r_resp == $past(r_resp))));
+  assume property (@(posedge clk) init_q || !rst_n || !$past(
+      rst_n
+  ) || !$past(
+      r_valid && !axi_req.r_ready
+  ) || (r_valid && (r_id == $past(
+      r_id
+  )) && (r_last == $past(
+      r_last
+  )) && (r_resp == $past(
+      r_resp
+  ))));
 
   // DESIGN-SIDE COUNTS
   logic [Entries-1:0] ar_shown;  // presented on AR
@@ -275,7 +287,7 @@ module avh_probe_props
     port_reads  = '0;
     entry_reads = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      ar_shown[e] = axi_req.ar_valid && (ar_entry == EntW'(e));
+      ar_shown[e]  = axi_req.ar_valid && (ar_entry == EntW'(e));
       last_held[e] = r_held && r_held_last && (r_held_entry == EntW'(e));
       port_reads += SumW'(rd_port_q[e]) + SumW'(ar_shown[e]) + SumW'(last_held[e]);
       entry_reads += SumW'(ent_rd_out[e]);
@@ -307,9 +319,11 @@ module avh_probe_props
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry
     p_freed_quiet :
-    assert property (@(posedge clk)
-      init_q || !rst_n || !$past(rst_n) || $past(ent_free[e]) || !ent_free[e] ||
-        ((rd_port_q[e] == '0) && !ar_shown[e] && !ent_ar_pend[e]));
+    assert property (@(posedge clk) init_q || !rst_n || !$past(
+        rst_n
+    ) || $past(
+        ent_free[e]
+    ) || !ent_free[e] || ((rd_port_q[e] == '0) && !ar_shown[e] && !ent_ar_pend[e]));
     p_free_quiet :
     assert property (@(posedge clk)
       !rst_n || !ent_free[e] || ((rd_port_q[e] == '0) && !ent_rd_out[e] && !ent_ar_pend[e] &&
@@ -327,9 +341,9 @@ module avh_probe_props
   logic [Entries-1:0] queued;
   logic [Entries-1:0] queued_twice;
   logic [Entries-1:0] reserved_free;
-  logic [   SumW-1:0] free_count;
-  logic [   SumW-1:0] reserved;
-  logic [   SumW-1:0] read_waits[Entries];  // places waiting for the address channel
+  logic [SumW-1:0] free_count;
+  logic [SumW-1:0] reserved;
+  logic [SumW-1:0] read_waits[Entries];  // places waiting for the address channel
 
   always_comb begin
     free_count = '0;
@@ -455,10 +469,10 @@ module avh_probe_props
   // takes each address within Latency cycles and offers each beat within
   // Latency cycles in which its channel is not held by an untaken beat
   if (Bounded) begin : g_bound
-    logic [ EntW-1:0] watch;  // the entry whose read is timed, free but fixed
+    logic [EntW-1:0] watch;  // the entry whose read is timed, free but fixed
     logic [WaitW-1:0] ar_wait_q;
     logic [WaitW-1:0] r_wait_q[Entries];
-    logic [ AgeW-1:0] age_q;
+    logic [AgeW-1:0] age_q;
 
     assume property (@(posedge clk) init_q || (watch == $past(watch)));
 

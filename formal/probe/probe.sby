@@ -36,7 +36,8 @@ live: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=
 prep -flatten -top avh_probe_props
 memory_map
 opt -full
-# The bound task takes the invariants proved by the prove task as given
+# The bound and walk tasks take the invariants proved by the prove task as
+# given, and each checks its own property
 bound: chformal -assert2assume c:* c:*p_read_in_time %d
 bound: chformal -remove c:*p_walk_moves
 walk: chformal -assert2assume c:* c:*p_walk_moves %d

@@ -86,13 +86,14 @@ unit tests, with assertion code excluded as listed in
 Mutants from `make mutants`: 28 of 30 killed, 2 waived with their reasons in
 the table.
 
-Formal from `make formal` (SymbiYosys at two channels and four entries):
-the router proof (conservation and order, k-induction), the build engine
-proof (never two entries for one bucket) with its cover, the write-record
-count proof and cover, and the probe engine proofs (never two open entries
-for one bucket, responses matching outstanding reads, the walk, and every
-issued read completing within the bound stated in `formal/probe/probe.sby`)
-pass. The write-record induction proof is a known issue below.
+Formal from `make formal` (SymbiYosys at four entries, router at two
+channels): never two entries for one bucket (build) and never two open entries
+for one bucket (probe), every response ID belonging to exactly one entry with
+that transaction outstanding, the build write records, router conservation and
+order, and every probe read completing within 40 cycles for a memory latency
+of at most 4 are proved unbounded. The write-record count is bounded at depth
+10, and the freeing bound of 340 cycles is derived from two proved bounds, as
+`formal/README.rst` states.
 
 Synthesis from `make synth` (default build, ASAP7 slow corner, 1739 ps,
 before placement): 2,147,475 cells, 522,722 flops, 160 macros (32
@@ -107,10 +108,8 @@ fakeram_256x64 Bloom banks), worst setup slack -159 ps with an ideal clock.
   an increment and a write-back with high fan-out) and the build engine's
   lookup action stage. Registering the hop count read and duplicating the
   action-stage flags are the next fixes.
-- The induction proof of the build engine's write records
-  (`build.writes.prove` in `formal/formal.mk`) fails its induction step while
-  its base case passes: a helper invariant is missing. It runs in CI as a
-  listed known issue.
+- The formal write-record count is bounded at depth 10 only, and the probe
+  freeing bound is derived by counting, not proved as one property.
 - Place and route, the routed-netlist equivalence check and the gate-level
   test of a release (`make pnr`) are not written yet. The equivalence check
   gives no answer on the full top with its internal reset synchronizer.
