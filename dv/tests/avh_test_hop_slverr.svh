@@ -16,6 +16,7 @@ class avh_test_hop_slverr extends avh_test_base;
     int unsigned     depth;
     int unsigned     hop_number;
     tb_addr_t        addr;
+    tb_addr_t        home;
     tb_addr_t        hops[$];
     bit [511:0]      line;
     longint unsigned records;
@@ -34,7 +35,8 @@ class avh_test_hop_slverr extends avh_test_base;
     env.finish();
 
     // The hot chain: home bucket and at least six overflow buckets
-    addr = job.home_addr(hot, env.channels);
+    home = job.home_addr(hot, env.channels);
+    addr = home;
     line = env.mem.read_line(addr);
     while (tb_bucket_next_valid(line) && hops.size() < 64) begin
       addr = tb_bucket_next(line);
@@ -58,10 +60,22 @@ class avh_test_hop_slverr extends avh_test_base;
     env.scoreboard.watch_on = (join_type == TbJoinSemi);
     env.scoreboard.watch_value = hot;
     env.scoreboard.watch_hits = 0;
+    // Any key of the hot key's home bucket walks the chain to its end, so
+    // none is probed before the hot keys
     mixed_probe_keys(keys, 1200, 80, probe_keys);
-    foreach (probe_keys[i]) if (probe_keys[i] == hot) probe_keys[i] = keys[1];
+    foreach (probe_keys[i]) begin
+      int unsigned other = 1;
+      while (job.home_addr(probe_keys[i], env.channels) == home) begin
+        probe_keys[i] = keys[other];
+        other++;
+      end
+    end
     send_probe_batches(probe_keys, 100);
-    while (env.scoreboard.records_taken < 400) env.cycles(1);
+    while (env.scoreboard.records_taken < 400 && env.ctrl.irq !== 1'b1) env.cycles(1);
+    if (env.scoreboard.records_taken < 400) begin
+      tb_error($sformatf("job stopped after %0d records, before any hot key was sent", env.scoreboard.records_taken));
+      return;
+    end
     records = env.scoreboard.records_taken;
     mixed_probe_keys(keys, 400, 80, hot_keys);
     for (int i = 0; i < 20; i++) hot_keys.insert($urandom_range(hot_keys.size(), 0), hot);
