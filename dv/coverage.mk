@@ -6,6 +6,8 @@
 COV_DIR := $(BUILD)/coverage
 COV_GOAL ?= 90
 COV_SKIP ?= perf_
+# A run that hangs stops here, well before its cycle watchdog at -O0, and fails
+COV_TIMEOUT ?= 900
 COV_WAIVERS := dv/coverage_waivers.txt
 COV_REPORT := python3 dv/coverage_report.py
 
@@ -86,7 +88,7 @@ coverage-run:
 	  set -- $$1; tag=$$1; binary=$$2; name=$$3; known=$$4; shift 4; \
 	  folder=$(COV_DIR)/run/$$tag; mkdir -p $$folder; start=$$(date +%s); \
 	  if [ ! -x $$binary ]; then echo "FAIL  $$tag: not built"; exit 0; fi; \
-	  (cd $$folder && $$binary "$$@" +verilator+coverage+file+coverage.dat >run.log 2>&1); \
+	  (cd $$folder && timeout $(COV_TIMEOUT) $$binary "$$@" +verilator+coverage+file+coverage.dat >run.log 2>&1); \
 	  elapsed=$$(( $$(date +%s) - start )); \
 	  pattern="^PASS "; [ "$$name" = - ] || pattern="^PASS $$name\b"; \
 	  if grep -q "$$pattern" $$folder/run.log && [ -s $$folder/coverage.dat ]; then echo "PASS  $$tag ($$elapsed s)"; \
