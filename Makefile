@@ -13,6 +13,7 @@ TOPS := avh_hash_join avh_hash_join_reduced
 include tools/tools.mk
 -include model/model.mk
 -include syn/syn.mk
+include tools/gatesim.mk
 -include formal/formal.mk
 include dv/coverage.mk
 include scripts/mutants/mutants.mk

@@ -531,7 +531,8 @@ gives the same map.
      - 0
      - [1:0]
 
-Per-channel registers of channels at or above ``C`` read zero. In a build
+Per-channel registers of channels at or above ``C`` read zero and ignore
+writes as unmapped addresses do, so a write there is no descriptor write. In a build
 without the Bloom filter or the predicate, ``JOB.bloom_en``,
 ``JOB.predicate_en``, ``PRED_LO`` and ``PRED_HI`` read zero and ignore writes.
 

@@ -34,6 +34,18 @@ package avh_pkg;
       predicate: 1'b0
   };
 
+  // Size taken through layout and gate-level simulation: every unit, two
+  // channels
+  localparam avh_cfg_t AvhCfgLayout = '{
+      channels: 2,
+      entries: 16,
+      slots: 32,
+      router_depth: 8,
+      result_depth: 8,
+      bloom: 1'b1,
+      predicate: 1'b1
+  };
+
   localparam avh_cfg_t AvhCfgFormal = '{
       channels: 2,
       entries: 4,

@@ -46,12 +46,35 @@ module avh_port_mux
   logic                      r_last_take;
   logic                      b_take;
 
+  // RESPONSE ENABLE
+  // R and B are taken only once the synchronized reset has been released, as
+  // no port may accept a transfer in reset.
+  logic response_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_ready_q <= 1'b0;
+    end else begin
+      response_ready_q <= 1'b1;
+    end
+  end
+
   // OWNER SELECT
-  assign port_req = (owner_q == OwnerProbe) ? probe_req : build_req;
+  always_comb begin
+    port_req = (owner_q == OwnerProbe) ? probe_req : build_req;
+    port_req.r_ready = port_req.r_ready && response_ready_q;
+    port_req.b_ready = port_req.b_ready && response_ready_q;
+  end
 
   always_comb begin
     build_rsp = port_rsp;
     probe_rsp = port_rsp;
+    if (!response_ready_q) begin
+      build_rsp.r_valid = 1'b0;
+      build_rsp.b_valid = 1'b0;
+      probe_rsp.r_valid = 1'b0;
+      probe_rsp.b_valid = 1'b0;
+    end
     if (owner_q != OwnerBuild) begin
       build_rsp.aw_ready = 1'b0;
       build_rsp.w_ready  = 1'b0;

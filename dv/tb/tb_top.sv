@@ -9,6 +9,8 @@ module tb_top;
 
 `ifdef AVH_REDUCED
   localparam avh_cfg_t Cfg = AvhCfgReduced;
+`elsif AVH_LAYOUT
+  localparam avh_cfg_t Cfg = AvhCfgLayout;
 `else
   localparam avh_cfg_t Cfg = AvhCfgDefault;
 `endif
@@ -53,7 +55,12 @@ module tb_top;
   end
 
   // DUT
-  avh_hash_join #(
+`ifdef AVH_GATE
+  `define AVH_DUT avh_hash_join_gate
+`else
+  `define AVH_DUT avh_hash_join
+`endif
+  `AVH_DUT #(
     .Cfg(Cfg)
   ) dut (
     .clk          (clk),
@@ -74,6 +81,7 @@ module tb_top;
     .m_axi_rsp    (m_axi_rsp),
     .irq          (ctrl_if.irq)
   );
+  `undef AVH_DUT
 
   // RESET CHECKS
   // No port may take a transfer while rst_n is low

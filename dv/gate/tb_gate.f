@@ -1,0 +1,2 @@
+-F ../tb/tb.f
+avh_hash_join_gate.sv
