@@ -1,14 +1,15 @@
 # GATE-LEVEL SIMULATION
-# Synthesizes the layout-size wrapper with SYNTH and the libraries of
-# syn/syn.mk, then runs one top-level test and the reset bench from unknown
-# state on the netlist, with the standard cell models of the platform and the
-# macro models of rtl/macros. Include it after syn/syn.mk.
+# Synthesizes the layout-size wrapper with SYNTH, the libraries of syn/syn.mk
+# and the layout constraints, then runs one top-level test and the reset bench
+# from unknown state on the netlist, with the standard cell models of the
+# platform and the macro models of rtl/macros. Include it after syn/syn.mk.
 
 GATE_OUT ?= $(BUILD)/gate
 GATE_SYN_OUT := $(GATE_OUT)/syn
 GATE_NETLIST := $(GATE_SYN_OUT)/netlist.v
 GATE_TOP := avh_hash_join_layout
 GATE_WRAPPER := $(ROOT)/layout/avh_hash_join_layout.sv
+GATE_SDC := $(ROOT)/layout/avh_layout.sdc
 GATE_TB_F := $(ROOT)/dv/gate/tb_gate.f
 GATE_XSTART_F := $(ROOT)/dv/gate/tb_gate_xstart.f
 GATE_TEST ?= smoke
@@ -50,11 +51,11 @@ $(GATE_SYN_OUT):
 $(GATE_SYN_OUT)/layout.f: $(ROOT)/$(RTL_F) | $(GATE_SYN_OUT)
 	printf '%s\n' $(GATE_RTL) $(GATE_WRAPPER) >$@
 
-$(GATE_NETLIST): $(GATE_RTL) $(GATE_WRAPPER) $(SYN_SDC) $(GATE_SYN_OUT)/layout.f
+$(GATE_NETLIST): $(GATE_RTL) $(GATE_WRAPPER) $(GATE_SDC) $(GATE_SYN_OUT)/layout.f
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@for lib in $(SYNTH_LIBS); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
 	rm -f $@
-	$(call SYNTH,$(GATE_TOP),$(GATE_SYN_OUT)/layout.f,$(abspath $(SYN_SDC)),$(GATE_SYN_OUT))
+	$(call SYNTH,$(GATE_TOP),$(GATE_SYN_OUT)/layout.f,$(GATE_SDC),$(GATE_SYN_OUT))
 	@test -s $@ || { echo "no netlist written"; exit 1; }
 
 .PHONY: gatesim gate-synth gate-netlist gate-test gate-xstart layout-rtl
