@@ -14,6 +14,7 @@ include tools/tools.mk
 -include model/model.mk
 -include syn/syn.mk
 include tools/gatesim.mk
+-include layout/layout.mk
 -include formal/formal.mk
 include dv/coverage.mk
 include scripts/mutants/mutants.mk

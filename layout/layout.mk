@@ -1,0 +1,61 @@
+# LAYOUT
+# The hash join at the layout size, through synthesis, the stock flow at the
+# slow and fast corners, the sign-off checks and an equivalence check of the
+# routed netlist. Include after tools/tools.mk and syn/syn.mk.
+
+LAYOUT_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+include $(LAYOUT_HOME)/../tools/pnr.mk
+
+PNR_TOP ?= avh_hash_join_layout
+PNR_OUT ?= $(BUILD)/pnr
+PNR_SDC ?= $(LAYOUT_HOME)/avh_layout.sdc
+PNR_CONFIG ?= $(LAYOUT_HOME)/config.mk
+PNR_RTL = $(PNR_OUT)/rtl
+PNR_FILELIST = $(PNR_RTL)/layout.f
+PNR_SYN = $(PNR_OUT)/syn
+PNR_FLOW_DIR = $(PNR_OUT)/flow
+PNR_RESULTS = $(PNR_FLOW_DIR)/results/asap7/$(PNR_TOP)/base
+PNR_REPORTS = $(PNR_FLOW_DIR)/reports/asap7/$(PNR_TOP)/base
+PNR_LOGS = $(PNR_FLOW_DIR)/logs/asap7/$(PNR_TOP)/base
+PNR_FLOW_VARIABLES = LAYOUT_HOME=$(abspath $(LAYOUT_HOME)) \
+  LAYOUT_NETLIST=$(abspath $(PNR_SYN))/netlist.v
+
+.PHONY: pnr pnr-synth pnr-flow pnr-check pnr-equiv
+
+# Under the goal pnr the steps run in order, also with -j.
+ifneq ($(filter pnr,$(MAKECMDGOALS)),)
+pnr-flow: pnr-synth
+pnr-check: pnr-flow
+pnr-equiv: pnr-check
+endif
+
+pnr: pnr-synth pnr-flow pnr-check pnr-equiv gatesim
+	@echo "layout run time  $$(( ($$(date +%s) - $$(cat $(PNR_OUT)/start)) / 60 )) min"
+
+# The RTL is copied with the wrapper before synthesis, so that the routed
+# netlist is proved against the sources it was built from.
+pnr-synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(PNR_RTL) && mkdir -p $(PNR_RTL) $(PNR_SYN)
+	@date +%s >$(PNR_OUT)/start
+	@for file in $$(sed -e 's,//.*,,' -e 's,#.*,,' $(RTL_F)); do \
+	  mkdir -p $(PNR_RTL)/$$(dirname $$file) && cp $(dir $(RTL_F))$$file $(PNR_RTL)/$$file || exit 1; \
+	  echo $$file >>$(PNR_FILELIST); \
+	done
+	@cp $(LAYOUT_HOME)/$(PNR_TOP).sv $(PNR_RTL)/ && echo $(PNR_TOP).sv >>$(PNR_FILELIST)
+	$(call SYNTH,$(PNR_TOP),$(PNR_FILELIST),$(PNR_SDC),$(PNR_SYN))
+	$(call SYNTH_REPORT,$(PNR_SYN),$(SYN_PATHS))
+
+pnr-synth: SYNTH_THREADS = $(PNR_CORES)
+
+# A new run starts from an empty work folder.
+pnr-flow:
+	@rm -rf $(PNR_FLOW_DIR)
+	@echo "layout flow in $(PNR_FLOW_DIR)"
+	@$(call PNR_FLOW,$(PNR_CONFIG),$(PNR_FLOW_DIR),finish,$(PNR_FLOW_VARIABLES))
+
+pnr-check:
+	$(PYTHON) $(LAYOUT_HOME)/pnr_check.py $(PNR_REPORTS) $(PNR_LOGS)
+
+pnr-equiv:
+	@$(call PNR_EQUIV,$(PNR_TOP),$(PNR_FILELIST),$(PNR_RESULTS)/6_final.v,$(PNR_OUT)/equiv,$(PNR_SYN)/stages)
