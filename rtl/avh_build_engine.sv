@@ -154,6 +154,7 @@ module avh_build_engine
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [Entries-1:0] act_hit_q;
   logic                        act_miss_q;
+  logic                        act_miss_sel_q;  // copy for the wide select
   avh_addr_low_t               act_addr_q;
   logic                        act_miss;
   logic                        act_go;
@@ -170,7 +171,7 @@ module avh_build_engine
       (slot_avail && (!act_miss || (alloc_avail && ar_in_ready))));
   assign act_append = act_go && !stop_q && !act_entry_q.token;
   assign act_alloc = act_append && act_miss;
-  assign append_sel = act_miss ? alloc_sel : act_hit_q;
+  assign append_sel = act_miss_sel_q ? alloc_sel : act_hit_q;
 
   // A tuple right behind an allocation to its bucket joins the new entry
   assign bypass = act_alloc && (cmp_entry_q.index == act_entry_q.index);
@@ -204,9 +205,10 @@ module avh_build_engine
     end
     if (cmp_advance) begin
       act_entry_q <= cmp_entry_q;
-      act_hit_q   <= cmp_hit | (bypass ? alloc_sel : '0);
-      act_miss_q  <= (cmp_hit == '0) && !bypass;
-      act_addr_q  <= cmp_addr;
+      act_hit_q <= cmp_hit | (bypass ? alloc_sel : '0);
+      act_miss_q <= (cmp_hit == '0) && !bypass;
+      act_miss_sel_q <= (cmp_hit == '0) && !bypass;
+      act_addr_q <= cmp_addr;
     end
   end
 
@@ -351,15 +353,26 @@ module avh_build_engine
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ent_valid_q[e]  <= 1'b0;
+        ent_valid_q[e] <= 1'b0;
+      end else if (act_alloc && alloc_sel[e]) begin
+        ent_valid_q[e] <= 1'b1;
+      end else if (ent_free[e]) begin
+        ent_valid_q[e] <= 1'b0;
+      end
+    end
+
+    // The free candidate takes the fields of the act stage every cycle, so
+    // only the valid flag waits for the allocate decision. Nothing reads the
+    // fields of an entry that is not valid.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         ent_index_q[e]  <= '0;
         ent_sent_q[e]   <= 1'b0;
         ent_done_q[e]   <= 1'b0;
         ent_poison_q[e] <= 1'b0;
         ent_beat_q[e]   <= 1'b0;
         ent_rerr_q[e]   <= 1'b0;
-      end else if (act_alloc && alloc_sel[e]) begin
-        ent_valid_q[e]  <= 1'b1;
+      end else if (alloc_sel[e]) begin
         ent_index_q[e]  <= act_entry_q.index;
         ent_sent_q[e]   <= 1'b0;
         ent_done_q[e]   <= 1'b0;
@@ -367,9 +380,6 @@ module avh_build_engine
         ent_beat_q[e]   <= 1'b0;
         ent_rerr_q[e]   <= 1'b0;
       end else begin
-        if (ent_free[e]) begin
-          ent_valid_q[e] <= 1'b0;
-        end
         if (ar_load && (arq_head.id == EntW'(e))) begin
           ent_sent_q[e] <= 1'b1;
         end
@@ -658,7 +668,7 @@ module avh_build_engine
   assert property (@(posedge clk) disable iff (!rst_n) act_valid_q |-> $onehot0(act_hit_q));
   a_miss_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    act_valid_q |-> act_miss_q == (act_hit_q == '0));
+    act_valid_q |-> act_miss_q == (act_hit_q == '0) && act_miss_sel_q == act_miss_q);
   a_r_id_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     axi_rsp.r_valid |-> (32'(axi_rsp.r.id) < Entries) && ent_valid_q[r_entry] &&
@@ -701,6 +711,8 @@ module avh_build_engine
     ) && !ent_valid_q[e] |-> $past(
         !wr_busy[e] && !pend_nonempty[e] && !applying[e] && ent_done_q[e]
     ));
+    a_candidate_not_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_sel[e] |-> !ent_valid_q[e]);
     a_apply_valid_entry :
     assert property (@(posedge clk) disable iff (!rst_n) applying[e] |-> ent_valid_q[e]);
     a_list_needs_entry :

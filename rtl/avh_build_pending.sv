@@ -62,20 +62,46 @@ module avh_build_pending
 
   // LIST SELECT (one-hot AND-OR)
   logic [SlotIdxW-1:0] pop_tail;
+  logic [SlotIdxW-1:0] sel_head;
+  logic                sel_nonempty;
+  logic                sel_appended;
 
   always_comb begin
-    pop_head        = '0;
+    sel_head        = '0;
+    sel_nonempty    = 1'b0;
+    sel_appended    = 1'b0;
     pop_tail        = '0;
     append_tail     = '0;
     append_nonempty = 1'b0;
     for (int e = 0; e < Entries; e++) begin
-      pop_head |= pop_sel[e] ? head_q[e] : '0;
+      sel_head |= pop_sel[e] ? head_q[e] : '0;
+      sel_nonempty |= pop_sel[e] & nonempty_q[e];
+      sel_appended |= pop_sel[e] & append_sel[e];
       pop_tail |= pop_sel[e] ? tail_q[e] : '0;
       append_tail |= append_sel[e] ? tail_q[e] : '0;
       append_nonempty |= append_sel[e] & nonempty_q[e];
     end
   end
 
+  // HEAD OF THE POP LIST
+  // The head of the selected list is kept in a register, written with the
+  // value its list head takes, so a pop starts from a register and not from
+  // the wide select. The select never changes in the cycle before a pop.
+  logic [SlotIdxW-1:0] pop_head_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_head_q <= '0;
+    end else if (append && sel_appended && (!sel_nonempty || (pop && pop_last))) begin
+      pop_head_q <= new_slot;
+    end else if (pop) begin
+      pop_head_q <= pop_next;
+    end else begin
+      pop_head_q <= sel_head;
+    end
+  end
+
+  assign pop_head = pop_head_q;
   assign pop_next = link_q[pop_head];
   assign pop_last = (pop_head == pop_tail);
 
@@ -167,6 +193,12 @@ module avh_build_pending
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> $onehot(
       pop_sel
   ) && |(nonempty_q & pop_sel));
+  a_pop_select_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> $stable(pop_sel));
+  a_pop_head_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      pop_sel
+  ) && sel_nonempty |-> pop_head_q == sel_head);
   a_flush_alone :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !append && !pop);
   a_used_matches_free :

@@ -54,6 +54,7 @@ module avh_build_writes
   logic rec_avail;
   logic b_valid_q;
   avh_axi_b_t b_q;
+  logic [Entries-1:0] b_hot_q;  // ID of b_q as a one-hot vector
   logic b_fire;
   logic [EntW-1:0] b_entry;
   logic [RecW-1:0] b_rec;
@@ -70,8 +71,18 @@ module avh_build_writes
   assign b_ready    = 1'b1;
   assign b_fire     = b_valid_q;
   assign b_entry    = b_q.id[EntW-1:0];
-  assign b_rec      = id_head_q[b_entry];
-  assign b_last     = (b_rec == id_tail_q[b_entry]);
+  // The ID selects by a registered one-hot vector, so no decode of it sits
+  // ahead of the two table reads
+  always_comb begin
+    logic [RecW-1:0] tail;
+    b_rec = '0;
+    tail  = '0;
+    for (int i = 0; i < Entries; i++) begin
+      b_rec |= b_hot_q[i] ? id_head_q[i] : '0;
+      tail |= b_hot_q[i] ? id_tail_q[i] : '0;
+    end
+    b_last = (b_rec == tail);
+  end
 
   // FREE RECORD PICK
   avh_free_pick #(
@@ -92,10 +103,12 @@ module avh_build_writes
     if (!rst_n) begin
       b_valid_q <= 1'b0;
       b_q       <= '0;
+      b_hot_q   <= '0;
     end else begin
       b_valid_q <= b_valid;
       if (b_valid) begin
-        b_q <= b;
+        b_q     <= b;
+        b_hot_q <= Entries'(1) << b.id[EntW-1:0];
       end
     end
   end
@@ -136,7 +149,7 @@ module avh_build_writes
         logic acked;
         logic emptied;
         pushed  = push && (push_id == EntW'(i));
-        acked   = b_fire && (b_entry == EntW'(i));
+        acked   = b_fire && b_hot_q[i];
         emptied = acked && b_last;
         id_busy_q[i] <= pushed || (id_busy_q[i] && !emptied);
         if (pushed && (!id_busy_q[i] || emptied)) begin
@@ -252,6 +265,8 @@ module avh_build_writes
   a_b_id_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     b_valid |-> (32'(b.id) < Entries) && id_busy_q[b.id[EntW-1:0]]);
+  a_b_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> b_hot_q == Entries'(1) << b_entry);
   a_b_record_used :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> !rec_free_q[b_rec]);
   a_aw_stable :

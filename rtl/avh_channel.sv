@@ -194,6 +194,10 @@ module avh_channel
   assign build_res_ready = build_active && (ctrl.stop || queue_in_ready);
   assign probe_res_ready = probe_active && (ctrl.stop || queue_in_ready);
 
+  logic        queue_out_valid;
+  avh_result_t queue_out_data;
+  logic        queue_out_ready;
+
   avh_fifo #(
       .T    (avh_result_t),
       .Depth(ResultDepth)
@@ -204,11 +208,32 @@ module avh_channel
       .in_valid (queue_in_valid),
       .in_data  (queue_in_data),
       .in_ready (queue_in_ready),
-      .out_valid(res_valid),
-      .out_data (res_data),
-      .out_ready(res_ready),
+      .out_valid(queue_out_valid),
+      .out_data (queue_out_data),
+      .out_ready(queue_out_ready),
       .count    (queue_count)
   );
+
+  // The collector's ready depends on the result fields of every channel, so
+  // the queue is read through a skid buffer: its output comes from flops and
+  // the ready never reaches the queue's counters.
+  logic res_skid_ready;
+
+  avh_skid #(
+      .T(avh_result_t)
+  ) u_result_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (ctrl.stop),
+      .in_valid (queue_out_valid),
+      .in_data  (queue_out_data),
+      .in_ready (res_skid_ready),
+      .out_valid(res_valid),
+      .out_data (res_data),
+      .out_ready(res_ready)
+  );
+
+  assign queue_out_ready = res_skid_ready;
 
   // PORT MUX
   logic port_quiet;
@@ -229,7 +254,7 @@ module avh_channel
       .quiet    (port_quiet)
   );
 
-  assign idle = build_idle && probe_idle && (queue_count == '0) && port_quiet;
+  assign idle = build_idle && probe_idle && (queue_count == '0) && !res_valid && port_quiet;
 
   // EVENTS
   // Every field is a count, so the two engines are summed field by field.

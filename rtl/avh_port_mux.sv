@@ -26,6 +26,7 @@ module avh_port_mux
   } owner_e;
 
   owner_e                    owner_q;
+  owner_e                    owner_ar_q;  // copy of owner_q for the read address
   owner_e                    owner_target;
   logic                      owner_switch;
 
@@ -49,7 +50,7 @@ module avh_port_mux
   // RESPONSE ENABLE
   // R and B are taken only once the synchronized reset has been released, as
   // no port may accept a transfer in reset.
-  logic response_ready_q;
+  logic                      response_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,8 +61,12 @@ module avh_port_mux
   end
 
   // OWNER SELECT
+  // The read address has an owner flag of its own: the probe engine reads its
+  // address from a table, and the one flag of every port field would come too
+  // late for it.
   always_comb begin
     port_req = (owner_q == OwnerProbe) ? probe_req : build_req;
+    port_req.ar = (owner_ar_q == OwnerProbe) ? probe_req.ar : build_req.ar;
     port_req.r_ready = port_req.r_ready && response_ready_q;
     port_req.b_ready = port_req.b_ready && response_ready_q;
   end
@@ -131,9 +136,11 @@ module avh_port_mux
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owner_q <= OwnerBuild;
+      owner_q    <= OwnerBuild;
+      owner_ar_q <= OwnerBuild;
     end else if (owner_switch) begin
-      owner_q <= owner_target;
+      owner_q    <= owner_target;
+      owner_ar_q <= owner_target;
     end
   end
 
@@ -174,6 +181,8 @@ module avh_port_mux
       port_req.w
   ));
 
+  a_owner_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_ar_q == owner_q);
   a_owner_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !owner_switch |=> $stable(owner_q));
   a_switch_idle :

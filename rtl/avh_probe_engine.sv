@@ -224,6 +224,7 @@ module avh_probe_engine
   logic          [PayloadW-1:0] s2_payload_q;
   logic          [ SlotIdW-1:0] s2_slot_q;
   logic          [ Entries-1:0] s2_hit_q;
+  logic                         s2_hit_any_q;
   logic                         s2_bypass_q;
   avh_addr_low_t                s2_home_q;
   logic          [    HopW-1:0] s2_bucket;
@@ -257,6 +258,7 @@ module avh_probe_engine
       s2_payload_q <= s1_q.payload;
       s2_slot_q    <= take_slot;
       s2_hit_q     <= lookup_hit;
+      s2_hit_any_q <= (lookup_hit != '0);
       s2_bypass_q  <= s1_bypass;
       s2_home_q    <= s1_home;
     end
@@ -267,6 +269,8 @@ module avh_probe_engine
 
   // An entry allocated in the previous cycle is not in the registered compare
   // result, so a probe to the same bucket right behind it joins through the bypass.
+  // The compare leaves out entries that close before this stage, so the hit
+  // and its OR come from registers.
   logic               last_alloc_q;
   logic [   EntW-1:0] last_alloc_entry_q;
   logic [Entries-1:0] hit_open;
@@ -278,13 +282,13 @@ module avh_probe_engine
   logic               absent_record;
   logic               grant_absent;
 
-  assign hit_open      = s2_hit_q & open;
+  assign hit_open      = s2_hit_q;
   assign bypass_join   = s2_bypass_q && last_alloc_q;
   assign absent_record = s2_valid_q && s2_absent_q && (join_type_q == JoinAnti) && !drop;
   assign s2_stall      = absent_record && !grant_absent;
   assign s2_commit     = s2_valid_q && !s2_stall && !drop;
-  assign s2_join       = s2_commit && s2_normal_q && (bypass_join || (hit_open != '0));
-  assign s2_alloc      = s2_commit && s2_normal_q && !(bypass_join || (hit_open != '0));
+  assign s2_join       = s2_commit && s2_normal_q && (bypass_join || s2_hit_any_q);
+  assign s2_alloc      = s2_commit && s2_normal_q && !(bypass_join || s2_hit_any_q);
 
   always_comb begin
     join_sel = hit_open;
@@ -430,17 +434,34 @@ module avh_probe_engine
       .busy          (walk_busy)
   );
 
-  // OUTPUT ARBITRATION: absent records, then tokens, then walk records
+  // OUTPUT ARBITRATION
+  // Absent records and the walk side (tokens first, then walk records) take
+  // turns while both wait, so a long run of filter-absent probes cannot hold
+  // back walk records and end markers. Any order is legal here: a token is
+  // ready only after every probe of its batch has left stage 2.
   logic                                 out_ready;
   logic                                 out_valid;
   avh_result_t                          out_data;
   logic                                 grant_token;
   logic        [$clog2(OutDepth+1)-1:0] out_count;
+  logic                                 walk_side_valid;
+  logic                                 absent_turn_q;
+  logic                                 absent_wins;
 
-  assign grant_absent = out_ready && !drop && absent_record;
-  assign grant_token  = out_ready && !drop && !absent_record && token_valid;
-  assign grant_walk   = out_ready && !drop && !absent_record && !token_valid && walk_valid;
-  assign out_valid    = grant_absent || grant_token || grant_walk;
+  assign walk_side_valid = token_valid || walk_valid;
+  assign absent_wins     = absent_record && (absent_turn_q || !walk_side_valid);
+  assign grant_absent    = out_ready && !drop && absent_wins;
+  assign grant_token     = out_ready && !drop && !absent_wins && token_valid;
+  assign grant_walk      = out_ready && !drop && !absent_wins && !token_valid && walk_valid;
+  assign out_valid       = grant_absent || grant_token || grant_walk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      absent_turn_q <= 1'b1;
+    end else if (out_ready && !drop && absent_record && walk_side_valid) begin
+      absent_turn_q <= !absent_turn_q;
+    end
+  end
 
   always_comb begin
     out_data = '0;
@@ -648,6 +669,9 @@ module avh_probe_engine
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> !out_valid);
   a_one_commit_kind :
   assert property (@(posedge clk) disable iff (!rst_n) bypass_join |-> (hit_open == '0));
+  a_hit_still_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_valid_q && s2_normal_q |-> ((s2_hit_q & ~open) == '0) && (s2_hit_any_q == (s2_hit_q != '0)));
   a_slots_match_probes :
   assert property (@(posedge clk) disable iff (!rst_n)
     !drop |-> (PendW + TagW)'(slots_used) == batches_waiting +

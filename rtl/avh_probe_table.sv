@@ -83,9 +83,15 @@ module avh_probe_table
   assign alloc_entry = new_entry;
 
   // OPEN TAG COMPARE
+  // An entry whose first read beat is taken this cycle is closed by the time
+  // the hit is used, so it is left out here and the hit needs no second look
+  // at the open flags.
+  logic [Entries-1:0] closing;
+
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      lookup_hit[e] = open_q[e] && (tag_q[e] == lookup_index);
+      closing[e]    = r_take && !r_last && (r_id[EntW-1:0] == EntW'(e));
+      lookup_hit[e] = open_q[e] && !closing[e] && (tag_q[e] == lookup_index);
     end
   end
 
@@ -123,25 +129,23 @@ module avh_probe_table
   end
 
   // READ ADDRESS ISSUE
-  logic                  alloc_q;  // allocated last cycle
-  logic [      EntW-1:0] alloc_entry_q;
+  logic            alloc_q;  // allocated last cycle
+  logic [EntW-1:0] alloc_entry_q;
   // Entries wait for the address channel in two queues, new entries and hops,
   // which take turns. An entry waits at most once, so neither queue can fill.
-  logic [      EntW-1:0] ar_pick;
-  logic [BucketNumW-1:0] ar_pick_bucket;
-  logic                  ar_load;
-  logic                  take_hop;
-  logic                  hops_first_q;
-  logic                  alloc_ar_valid;
-  logic [      EntW-1:0] alloc_ar_entry;
-  logic                  alloc_ar_ready;
-  logic                  hop_ar_valid;
-  logic [      EntW-1:0] hop_ar_entry;
-  logic                  hop_ar_ready;
-  logic                  ar_valid_q;
-  logic [      EntW-1:0] ar_entry_q;
-  logic [BucketNumW-1:0] ar_bucket_q;
-  logic                  ar_hop_q;
+  logic [EntW-1:0] ar_pick;
+  logic            ar_load;
+  logic            take_hop;
+  logic            hops_first_q;
+  logic            alloc_ar_valid;
+  logic [EntW-1:0] alloc_ar_entry;
+  logic            alloc_ar_ready;
+  logic            hop_ar_valid;
+  logic [EntW-1:0] hop_ar_entry;
+  logic            hop_ar_ready;
+  logic            ar_valid_q;
+  logic [EntW-1:0] ar_entry_q;
+  logic            ar_hop_q;
 
   avh_fifo #(
       .T    (logic [EntW-1:0]),
@@ -181,9 +185,8 @@ module avh_probe_table
 
   // Stop gates only the load
   assign take_hop = hop_ar_valid && (!alloc_ar_valid || hops_first_q);
-  assign ar_pick = take_hop ? hop_ar_entry : alloc_ar_entry;
-  assign ar_pick_bucket = bucket_q[ar_pick];
-  assign ar_load = !drop && (alloc_ar_valid || hop_ar_valid) && (!ar_valid_q || ar_ready);
+  assign ar_pick  = take_hop ? hop_ar_entry : alloc_ar_entry;
+  assign ar_load  = !drop && (alloc_ar_valid || hop_ar_valid) && (!ar_valid_q || ar_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,15 +208,16 @@ module avh_probe_table
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      ar_entry_q  <= ar_pick;
-      ar_bucket_q <= ar_pick_bucket;
-      ar_hop_q    <= take_hop;
+      ar_entry_q <= ar_pick;
+      ar_hop_q   <= take_hop;
     end
   end
 
+  // The address is read from the registered entry. No hop or allocation
+  // writes the bucket of an entry whose read is presented, so it holds.
   assign ar_valid = ar_valid_q;
   assign ar_entry = ar_entry_q;
-  assign ar_addr  = {ar_bucket_q, BucketAddrLsb'(0)};
+  assign ar_addr  = {bucket_q[ar_entry_q], BucketAddrLsb'(0)};
   assign ar_hop   = ar_hop_q;
 
   // READ DATA
@@ -253,9 +257,11 @@ module avh_probe_table
   // HOP COUNTS
   // A hop adds one to the low half of the entry's count a cycle later, the
   // carry goes into the high half in the cycle after, and the count is then
-  // compared with the limit and the flag written in two more cycles. The walk asks about an entry's limit only once the
-  // read of its next bucket has returned. A count never passes the limit,
-  // because an entry at its limit does not hop.
+  // compared with the limit and the flag written in two more cycles. The walk
+  // asks about an entry's limit only once the read of its next bucket has
+  // returned. A count never passes the limit, because an entry at its limit
+  // does not hop. Every entry adds to its own count under a registered one-hot
+  // step flag, so no shared read-modify-write crosses the table.
   localparam int unsigned HopLowW = HopW / 2;
   localparam int unsigned HopHighW = HopW - HopLowW;
 
@@ -263,11 +269,10 @@ module avh_probe_table
   logic [HopHighW-1:0] hops_high_q                                                   [Entries];
   logic [ Entries-1:0] at_limit_q;
   logic                limit_zero_q;  // an empty region: every chain is at its limit
-  logic [ HopLowW-1:0] hop_low_next;
-  logic                hop_low_carry;
+  logic [ Entries-1:0] low_step_q;  // one-hot, the low half counts
+  logic [ Entries-1:0] high_step_q;  // one-hot, carry into the high half
   logic                hop_step_q;
   logic [    EntW-1:0] hop_entry_q;
-  logic                high_step_q;  // carry into the high half
   logic                high_any_q;  // hop in the high-half stage
   logic [    EntW-1:0] high_entry_q;
   logic                check_q;
@@ -276,13 +281,22 @@ module avh_probe_table
   logic                reach_q;  // the count has reached the limit
   logic [    EntW-1:0] reach_entry_q;
 
-  assign {hop_low_carry, hop_low_next} = {1'b0, hops_low_q[hop_entry_q]} + 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_step_q  <= '0;
+      high_step_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        low_step_q[e]  <= hop_valid && (chain_entry == EntW'(e));
+        high_step_q[e] <= low_step_q[e] && (&hops_low_q[e]);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hop_step_q    <= 1'b0;
       hop_entry_q   <= '0;
-      high_step_q   <= 1'b0;
       high_any_q    <= 1'b0;
       high_entry_q  <= '0;
       check_q       <= 1'b0;
@@ -294,7 +308,6 @@ module avh_probe_table
     end else begin
       hop_step_q    <= hop_valid;
       hop_entry_q   <= chain_entry;
-      high_step_q   <= hop_step_q && hop_low_carry;
       high_any_q    <= hop_step_q;
       high_entry_q  <= hop_entry_q;
       check_q       <= high_any_q;
@@ -394,11 +407,13 @@ module avh_probe_table
     if (hop_valid) begin
       bucket_q[chain_entry] <= hop_bucket;
     end
-    if (hop_step_q) begin
-      hops_low_q[hop_entry_q] <= hop_low_next;
-    end
-    if (high_step_q) begin
-      hops_high_q[high_entry_q] <= hops_high_q[high_entry_q] + 1'b1;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (low_step_q[e]) begin
+        hops_low_q[e] <= hops_low_q[e] + 1'b1;
+      end
+      if (high_step_q[e]) begin
+        hops_high_q[e] <= hops_high_q[e] + 1'b1;
+      end
     end
     if (reach_valid_q) begin
       at_limit_q[reach_entry_q] <= reach_q;
@@ -491,7 +506,7 @@ module avh_probe_table
     ar_valid_q && !ar_ready |=> ar_valid_q && $stable(
       ar_entry_q
   ) && $stable(
-      ar_bucket_q
+      ar_addr
   ));
   a_ar_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid_q |-> rd_out_q[ar_entry_q]);

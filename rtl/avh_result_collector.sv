@@ -162,10 +162,11 @@ module avh_result_collector
   end
 
   // PICK STAGE
-  logic   [Groups-1:0] slot_valid_q;
-  logic   [TupleW-1:0] slot_data_q   [Groups];
-  logic                token_valid_q;
-  token_t              token_q;
+  logic   [ Groups-1:0] slot_valid_q;
+  logic   [ TupleW-1:0] slot_data_q                                         [Groups];
+  logic                 token_valid_q;
+  token_t               token_q;
+  logic   [NumTags-1:0] token_tag_hot_q;  // token_q.tag as a one-hot vector
 
   assign stage_records = (slot_valid_q != '0);
   assign stage_valid = stage_records || token_valid_q;
@@ -194,8 +195,9 @@ module avh_result_collector
 
   always_ff @(posedge clk) begin
     if (pick_enable) begin
-      slot_data_q <= slot_next_data;
-      token_q     <= token_next;
+      slot_data_q     <= slot_next_data;
+      token_q         <= token_next;
+      token_tag_hot_q <= NumTags'(1) << token_next.tag;
     end
   end
 
@@ -238,18 +240,26 @@ module avh_result_collector
   logic  [     CountW-1:0] token_matched;
   logic  [     CountW-1:0] token_emitted;
 
-  assign token_tuples = token_q.data[TokTuplesLsb+:CountW];
+  assign token_tuples  = token_q.data[TokTuplesLsb+:CountW];
   assign token_matched = token_q.data[TokMatchesLsb+:CountW];
   assign token_emitted = token_q.data[TokEmittedLsb+:CountW];
 
-  assign token_sums = sums_q[token_q.tag];
+  // The token's sums are read by its one-hot tag, so no tag bit drives the
+  // select of every sum bit ahead of the adders
+  always_comb begin
+    token_sums = '0;
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      token_sums |= token_tag_hot_q[t] ? sums_q[t] : '0;
+    end
+  end
+
   assign token_sums_next.tuples = token_sums.tuples + SumW'(token_tuples);
   assign token_sums_next.matched = token_sums.matched + SumW'(token_matched);
   assign token_sums_next.emitted = token_sums.emitted + SumW'(token_emitted);
   assign token_count_next = token_count_q[token_q.tag] + 1'b1;
 
   assign tag_clear = NumTags'(marker_send) << expected_tag_q;
-  assign tag_update = NumTags'(token_update) << token_q.tag;
+  assign tag_update = token_update ? token_tag_hot_q : '0;
 
   for (genvar t = 0; t < NumTags; t++) begin : g_tag
     always_ff @(posedge clk or negedge rst_n) begin
@@ -427,6 +437,9 @@ module avh_result_collector
   a_token_marker_tags :
   assert property (@(posedge clk) disable iff (!rst_n)
     token_update && marker_send |-> (token_q.tag != expected_tag_q));
+  a_token_tag_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    token_valid_q |-> token_tag_hot_q == NumTags'(1) << token_q.tag);
   a_token_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(token_grant));
 

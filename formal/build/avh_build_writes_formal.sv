@@ -38,6 +38,7 @@ module avh_build_writes_formal
     output logic [ QueueDepth-1:0][      EntW-1:0] awq_id,
     output logic                                   b_held,
     output logic [       EntW-1:0]                 b_held_id,
+    output logic [    Entries-1:0]                 b_held_hot,
     output logic [    Records-1:0]                 rec_free,
     output logic [    Records-1:0][      RecW-1:0] rec_link,
     output logic [    Entries-1:0][      RecW-1:0] id_head,
@@ -81,6 +82,7 @@ module avh_build_writes_formal
   assign awq_empty  = u_writes.u_aw_queue.empty_q;
   assign b_held     = u_writes.b_valid_q;
   assign b_held_id  = u_writes.b_entry;
+  assign b_held_hot = u_writes.b_hot_q;
   assign rec_free   = u_writes.rec_free_q;
   assign new_rec    = u_writes.new_rec;
 

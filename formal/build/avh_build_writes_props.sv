@@ -60,6 +60,7 @@ module avh_build_writes_props
   logic        [ QueueDepth-1:0][      EntW-1:0] awq_id;
   logic                                          b_held;
   logic        [       EntW-1:0]                 b_held_id;
+  logic        [    Entries-1:0]                 b_held_hot;
   logic        [    Records-1:0]                 rec_free;
   logic        [    Records-1:0][      RecW-1:0] rec_link;
   logic        [    Entries-1:0][      RecW-1:0] id_head;
@@ -103,6 +104,7 @@ module avh_build_writes_props
       .awq_id    (awq_id),
       .b_held    (b_held),
       .b_held_id (b_held_id),
+      .b_held_hot(b_held_hot),
       .rec_free  (rec_free),
       .rec_link  (rec_link),
       .id_head   (id_head),
@@ -264,6 +266,13 @@ module avh_build_writes_props
       (awq_empty == (awq_count == '0)) &&
       (awq_wr_ptr == QueuePtrW'(awq_rd_ptr + QueuePtrW'(awq_count))) &&
       (aw_valid == !awq_empty) && (aw_entry == awq_id[awq_rd_ptr]));
+    end
+  end
+
+  // The held response selects its ID by a one-hot copy
+  always_comb begin
+    if (rst_n) begin
+      h_b_hot : assert (!b_held || (b_held_hot == (Entries'(1) << b_held_id)));
     end
   end
 
