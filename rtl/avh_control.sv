@@ -223,6 +223,7 @@ module avh_control
   logic         [       CmdW-1:0] cmd_legal;
   logic         [       CmdW-1:0] cmd_allowed;
   logic         [       CmdW-1:0] cmd_take;
+  avh_cfg_err_e                   build_cause;
   avh_cfg_err_e                   probe_cause;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -277,8 +278,16 @@ module avh_control
       cmd_take = '0;
     end
 
-    if (check_cause_q != CfgOk) begin
-      probe_cause = check_cause_q;
+    // Beats of a stopped job still in the collector would count in and
+    // close batches of the new job, so a start waits until they are taken
+    if (!collector_idle_q) begin
+      build_cause = CfgResults;
+    end else begin
+      build_cause = check_cause_q;
+    end
+
+    if (build_cause != CfgOk) begin
+      probe_cause = build_cause;
     end else if (job.bloom_en && !filter_valid_q) begin
       probe_cause = CfgBloomStale;
     end else begin
@@ -290,9 +299,9 @@ module avh_control
     if (cmd_decide && cmd_q != '0 && cmd_allowed == '0) begin
       refuse_valid = 1'b1;
       refuse_cause = CfgCommand;
-    end else if (cmd_take[CtrlStartBuild] && check_cause_q != CfgOk) begin
+    end else if (cmd_take[CtrlStartBuild] && build_cause != CfgOk) begin
       refuse_valid = 1'b1;
-      refuse_cause = check_cause_q;
+      refuse_cause = build_cause;
     end else if (cmd_take[CtrlStartProbe] && probe_cause != CfgOk) begin
       refuse_valid = 1'b1;
       refuse_cause = probe_cause;
@@ -306,7 +315,7 @@ module avh_control
   logic go_abort;
   logic go_resume;
 
-  assign go_build = cmd_take[CtrlStartBuild] && check_cause_q == CfgOk;
+  assign go_build = cmd_take[CtrlStartBuild] && build_cause == CfgOk;
   assign go_probe_start = cmd_take[CtrlStartProbe] && probe_cause == CfgOk;
   assign go_drain_probe = cmd_take[CtrlProbe];
   assign go_finish = cmd_take[CtrlFinish];

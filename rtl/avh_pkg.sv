@@ -268,7 +268,8 @@ package avh_pkg;
     CfgOvfEmpty   = 4'd3,
     CfgBloomStale = 4'd4,
     CfgCommand    = 4'd5,
-    CfgLocked     = 4'd6
+    CfgLocked     = 4'd6,
+    CfgResults    = 4'd7
   } avh_cfg_err_e;
 
   typedef struct packed {

@@ -141,6 +141,7 @@
 #define AVH_CFG_ERR_BLOOM_STALE    4u
 #define AVH_CFG_ERR_COMMAND        5u
 #define AVH_CFG_ERR_LOCKED         6u
+#define AVH_CFG_ERR_RESULTS        7u
 
 /* Job counter indices */
 #define AVH_COUNTER_ACCEPTED       0u

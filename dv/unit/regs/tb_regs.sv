@@ -259,6 +259,7 @@ module tb_regs;
     expect_macro("AVH_CFG_ERR_BLOOM_STALE", 64'(CfgBloomStale));
     expect_macro("AVH_CFG_ERR_COMMAND", 64'(CfgCommand));
     expect_macro("AVH_CFG_ERR_LOCKED", 64'(CfgLocked));
+    expect_macro("AVH_CFG_ERR_RESULTS", 64'(CfgResults));
     expect_macro("AVH_COUNTER_ACCEPTED", 64'(CntAccepted));
     expect_macro("AVH_COUNTER_FILTERED", 64'(CntFiltered));
     expect_macro("AVH_COUNTER_INSERTED", 64'(CntInserted));
