@@ -9,6 +9,8 @@ COV_SKIP ?= perf_
 # A run that hangs stops here, well before its cycle watchdog at -O0, and fails
 COV_TIMEOUT ?= 900
 COV_WAIVERS := dv/coverage_waivers.txt
+COV_PLAN := doc/verification.rst
+COV_POINTS := dv/tb/avh_tb_cover.sv
 COV_REPORT := python3 dv/coverage_report.py
 
 # --coverage-line gives block points (type line) and if/else and ?: arm points
@@ -106,4 +108,5 @@ coverage-merge:
 	verilator_coverage --write $(COV_DIR)/merged.dat $$data
 	@verilator_coverage --annotate $(COV_DIR)/annotate --annotate-min 1 $(COV_DIR)/merged.dat >/dev/null
 	@$(COV_REPORT) report $(COV_DIR)/merged.dat --waivers $(COV_WAIVERS) --goal $(COV_GOAL) \
+	  --plan $(COV_PLAN) --points $(COV_POINTS) \
 	  | tee $(COV_DIR)/report.txt; exit $${PIPESTATUS[0]}

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and cover point figures of the RTL from a merged Verilator coverage file."""
+"""Line, branch and cover point figures of the RTL, and the test plan's cover points, from merged Verilator coverage."""
 import argparse
 import collections
 import fnmatch
@@ -122,6 +122,74 @@ def source_line(name, number):
     return "(source not readable)"
 
 
+def plan_points(path):
+    """Names of the cover points in the first column of the plan's Cover points table."""
+    with open(path) as handle:
+        text = handle.read().split("\n")
+    start = None
+    for index in range(len(text) - 1):
+        if text[index].strip() == "Cover points" and re.match(r"^-{3,}\s*$", text[index + 1]):
+            start = index + 2
+            break
+    if start is None:
+        sys.exit(f"{path}: no Cover points section")
+    names = []
+    row = cell = 0
+    for index in range(start, len(text)):
+        line = text[index]
+        if index + 1 < len(text) and re.match(r"^[-=~]{3,}\s*$", text[index + 1]) and line.strip():
+            break
+        if re.match(r"^\s*\* - ", line):
+            row += 1
+            cell = 1
+        elif re.match(r"^\s+- ", line) and cell:
+            cell += 1
+        if row > 1 and cell == 1:
+            names.extend(re.findall(r"``([a-z0-9_]+)``", line))
+    if not names:
+        sys.exit(f"{path}: no cover point names in the Cover points table")
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        sys.exit(f"{path}: cover points named twice: {' '.join(duplicates)}")
+    return names
+
+
+def source_labels(path):
+    with open(path) as handle:
+        return re.findall(r"\b(\w+)\s*:\s*cover\s+property\b", handle.read())
+
+
+def plan_report(options, users):
+    """Hits of every plan point; a point missing from the sources or the data, or never hit, fails."""
+    names = plan_points(options.plan)
+    labels = source_labels(options.points)
+    source = os.path.normpath(options.points)
+    counts = collections.defaultdict(int)
+    present = set()
+    for (name, _, label), count in users.items():
+        if name == source:
+            counts[label] += count
+            present.add(label)
+    failed = []
+    print(f"\nplan cover points ({len(names)} in {options.plan}, covered in {options.points})")
+    for name in names:
+        if name not in labels:
+            status = "  NOT IN THE COVER MODULE"
+        elif name not in present:
+            status = "  NOT IN THE DATA"
+        elif counts[name] == 0:
+            status = "  NEVER HIT"
+        else:
+            status = ""
+        print(f"  {name:34} {counts[name]:10}{status}")
+        if status:
+            failed.append(name)
+    extra = [label for label in labels if label not in names]
+    for label in extra:
+        print(f"  {label:34} {counts[label]:10}  NOT IN THE PLAN")
+    return failed, extra
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -200,10 +268,13 @@ def report(options):
     silent = [name for name in sources if name not in files]
     print(f"without line or branch points: {' '.join(silent) if silent else 'none'}")
 
-    print("\ncover points (cover properties and covergroup bins)")
-    if not users:
+    plan_failed, plan_extra = plan_report(options, users)
+    source = os.path.normpath(options.points)
+    others = {key: count for key, count in users.items() if key[0] != source}
+    print("\nother cover points (cover properties and covergroup bins)")
+    if not others:
         print("  none in the sources")
-    for (name, number, comment), count in sorted(users.items()):
+    for (name, number, comment), count in sorted(others.items()):
         print(f"  {name}:{number} {comment or '(unnamed)'}: {count}{'  NEVER HIT' if count == 0 else ''}")
 
     print("\nworst files (lines + branches missed)")
@@ -224,7 +295,7 @@ def report(options):
     if not rows:
         print("FAIL no RTL coverage points in the data")
         failed = True
-    unhit_users = sum(1 for count in users.values() if count == 0)
+    unhit_users = sum(1 for count in others.values() if count == 0)
     for label, value in (("lines", line_percent), ("branches", branch_percent)):
         if value < options.goal:
             print(f"FAIL {label} {value:.1f}% below {options.goal:.0f}%")
@@ -232,8 +303,15 @@ def report(options):
     if unhit_users:
         print(f"FAIL {unhit_users} cover points never hit")
         failed = True
+    if plan_failed:
+        print(f"FAIL {len(plan_failed)} plan cover points not hit: {' '.join(plan_failed)}")
+        failed = True
+    if plan_extra:
+        print(f"FAIL cover properties of {options.points} not in the plan: {' '.join(plan_extra)}")
+        failed = True
     if not failed:
-        print(f"PASS coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%")
+        print(f"PASS coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%,"
+              f" {len(plan_points(options.plan))} plan cover points hit")
     return 1 if failed else 0
 
 
@@ -254,6 +332,8 @@ def main():
     summary.add_argument("data")
     summary.add_argument("--waivers", required=True)
     summary.add_argument("--goal", type=float, default=90.0)
+    summary.add_argument("--plan", required=True, help="document with the Cover points table")
+    summary.add_argument("--points", required=True, help="source of the plan's cover properties")
     summary.add_argument("--worst", type=int, default=8)
     summary.add_argument("--holes", type=int, default=25)
     listing = commands.add_parser("tests", help="runs of the top-level testbench: variant name seed known args")

@@ -244,6 +244,11 @@ class avh_tb_env;
     foreach (ports[c]) begin
       ports[c].ovf_base = j.ovf_base[c];
       ports[c].ovf_limit = j.ovf_limit[c];
+      if (c < channels) begin
+        ports[c].table_base = j.table_base[c];
+        ports[c].table_bytes = j.table_bytes();
+        ports[c].regions_known = 1;
+      end
     end
     reg_read(TbRegEpoch, value);
     if (value != 32'(j.epoch)) tb_error($sformatf("EPOCH reads %h, expected %h", value, j.epoch));

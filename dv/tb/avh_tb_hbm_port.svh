@@ -73,11 +73,23 @@ class avh_tb_hbm_port;
   longint unsigned          ar_ovf_count;  // of them, reads in the overflow region
   tb_addr_t                 ovf_base;
   tb_addr_t                 ovf_limit;
+  tb_addr_t                 table_base;
+  longint unsigned          table_bytes;
+  bit                       regions_known;  // set with the job's regions, so each access is checked
   longint unsigned          write_errors_sent;
   error_sent_t              errors_sent[$];
   longint unsigned          aw_count;       // never cleared
   longint unsigned          rlast_count;    // never cleared
   longint unsigned          rlast_ovf_count;
+
+  // A pseudo-channel reaches only its own table and overflow region
+  function void check_region(string channel, tb_addr_t addr);
+    if (!regions_known) return;
+    if (addr >= table_base && addr < table_base + tb_addr_t'(table_bytes)) return;
+    if (addr >= ovf_base && addr < ovf_limit) return;
+    tb_error($sformatf("%s: %s address %h outside the table [%h, +%0h) and the overflow region [%h, %h) of this port",
+                       name(), channel, addr, table_base, table_bytes, ovf_base, ovf_limit));
+  endfunction
 
   function new(int unsigned port, virtual avh_tb_axi_if vif, avh_tb_memory mem, avh_tb_mem_knobs knobs);
     this.port = port;
@@ -181,6 +193,7 @@ class avh_tb_hbm_port;
     if (req.ar_valid && rsp.ar_ready) begin
       read_t rd;
       check_ax("AR", req.ar);
+      check_region("AR", req.ar.addr);
       ar_count++;
       if (req.ar.addr >= ovf_base && req.ar.addr < ovf_limit) ar_ovf_count++;
       rd.addr = req.ar.addr;
@@ -214,6 +227,7 @@ class avh_tb_hbm_port;
     if (req.aw_valid && rsp.aw_ready) begin
       aw_t aw;
       check_ax("AW", req.aw);
+      check_region("AW", req.aw.addr);
       aw.id = req.aw.id;
       aw.addr = req.aw.addr;
       aw_q.push_back(aw);

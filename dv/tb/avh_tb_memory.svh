@@ -87,23 +87,19 @@ class avh_tb_memory;
     region_t region;
     line_t   line;
     line_t   last;
-    line_t   next;
     region.base = base;
     region.limit = tb_addr_t'(base + bytes);
     zero_regions.push_back(region);
     line = line_of(base);
     last = line_of(tb_addr_t'(base + bytes - 1));
-    if (!lines.exists(line)) begin
-      if (!lines.next(line)) return;
-    end
-    while (line <= last) begin
-      next = line;
-      if (!lines.next(next)) begin
-        lines.delete(line);
-        break;
-      end
-      lines.delete(line);
-      line = next;
+    // Simulators differ on next() from a key that is not in the array, so the
+    // lines are found by walking whichever is shorter, the array or the range
+    if (longint'(lines.num()) < longint'(last - line) + 1) begin
+      line_t doomed[$];
+      foreach (lines[key]) if (key >= line && key <= last) doomed.push_back(key);
+      foreach (doomed[i]) lines.delete(doomed[i]);
+    end else begin
+      for (line_t key = line; key <= last; key++) if (lines.exists(key)) lines.delete(key);
     end
   endfunction
 

@@ -11,6 +11,7 @@ class avh_tb_batch;
   bit              marker_seen;
   bit              closed;                  // its TLAST beat has been queued
   longint unsigned slack;                   // build tuples on a bucket whose read may fail
+  bit              absent_record[bit [127:0]];  // records of probes the Bloom filter marks absent
 
   function new(int unsigned seq, int unsigned phase, int unsigned join_type);
     this.seq = seq;
@@ -136,6 +137,7 @@ class avh_tb_model;
     avh_tb_batch batch;
     bit [127:0]  records[$];
     longint unsigned kept;
+    bit          absent;
     batch = new(seq, TbPhaseProbe, join_type);
     kept = 0;
     foreach (tuples[i]) begin
@@ -144,7 +146,8 @@ class avh_tb_model;
         continue;
       end
       kept++;
-      if (probe_bloom && !bloom_present(tuples[i].key)) begin
+      absent = probe_bloom && !bloom_present(tuples[i].key);
+      if (absent) begin
         bloom_absent++;
         if (matches_of(tuples[i].key) != 0)
           tb_error($sformatf("model: build key %h absent from the model's own filter", tuples[i].key));
@@ -152,7 +155,10 @@ class avh_tb_model;
       batch.match_count += matches_of(tuples[i].key);
       records.delete();
       records_of(tuples[i], join_type, records);
-      foreach (records[r]) batch.expect_record(records[r]);
+      foreach (records[r]) begin
+        batch.expect_record(records[r]);
+        if (absent) batch.absent_record[records[r]] = 1;
+      end
     end
     batch.probe_count = kept;
     accepted += tuples.size();

@@ -94,6 +94,7 @@ package avh_tb_pkg;
   localparam int unsigned TbCfgErrFilter = 4;
   localparam int unsigned TbCfgErrCommand = 5;
   localparam int unsigned TbCfgErrLocked = 6;
+  localparam int unsigned TbCfgErrResults = 7;
 
   // AXI responses
   localparam bit [1:0] TbRespOkay = 2'b00;
@@ -135,6 +136,10 @@ package avh_tb_pkg;
   string tb_seed_text = "?";
   int unsigned tb_errors;
   int unsigned tb_max_errors = 20;
+
+  // COVERAGE EVENTS
+  // Counted here and covered in avh_tb_cover
+  longint unsigned tb_cov_absent_records;  // anti records of probes the Bloom filter marked absent
 
   function automatic void tb_error(string msg);
     tb_errors++;

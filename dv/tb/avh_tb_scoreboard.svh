@@ -103,6 +103,7 @@ class avh_tb_scoreboard;
       tb_error($sformatf("unexpected record %h in batch %0d (extra or not in the join)", record, b));
       return;
     end
+    if (batches[b].absent_record.exists(record)) tb_cov_absent_records++;
     batches[b].remaining[record]--;
     if (batches[b].remaining[record] == 0) batches[b].remaining.delete(record);
     batches[b].outstanding--;

@@ -9,3 +9,4 @@ avh_tb_ctrl_if.sv
 avh_tb_pkg.sv
 ../tests/avh_tests_pkg.sv
 tb_top.sv
+avh_tb_cover.sv

@@ -41,9 +41,10 @@ class avh_test_bloom_stale extends avh_test_base;
     bit [63:0] keys_c[$];
     bit [63:0] probe_keys[$];
     tb_tuple_t tuples[$];
-    string     events[4];
+    string     events[6];
     bit        absent;
     int unsigned state;
+    bit        start_alone;
 
     env.init();
     unit_absent(TbCapBloom, "Bloom filter", absent);
@@ -86,9 +87,11 @@ class avh_test_bloom_stale extends avh_test_base;
     expect_refused_probe("start_probe of table B with the filter of table A");
     expect_refused_probe("second start_probe of table B");
 
-    // Every descriptor write that clears filter_valid, one per table with a valid filter
-    events = '{"JOB", "EPOCH", "TABLE_BASE", "OVF_LIMIT"};
+    // Every descriptor write that clears filter_valid, and start_build alone, one per table with a valid filter
+    events = '{"JOB", "EPOCH", "TABLE_BASE", "OVF_BASE", "OVF_LIMIT", "start_build"};
+    start_alone = $test$plusargs("FILTER_START_BUILD");
     foreach (events[e]) begin
+      if (e == 5 && !start_alone) continue;
       job_c = small_job(TbJoinInner, 6);
       job_c.bloom_en = 1;
       env.unique_keys(120, keys_c);
@@ -98,7 +101,25 @@ class avh_test_bloom_stale extends avh_test_base;
         0: env.write_job_register(job_c);
         1: env.reg_write(TbRegEpoch, 32'(job_c.epoch));
         2: env.write_addr(TbRegTableBaseLo, job_c.table_base[0]);
-        default: env.write_addr(TbRegOvfLimitLo + 12'(TbChannelStride * 3), job_c.ovf_limit[3]);
+        3: env.write_addr(TbRegOvfBaseLo + 12'(TbChannelStride * 5), job_c.ovf_base[5]);
+        4: env.write_addr(TbRegOvfLimitLo + 12'(TbChannelStride * 3), job_c.ovf_limit[3]);
+        default: begin
+          // An empty build on the same descriptor, tables zeroed by backdoor so no register is written.
+          // It writes no bucket, so the table must stay empty.
+          longint unsigned writes;
+          if (!env.memory_idle()) tb_error("memory transactions outstanding after finish from the probe phase");
+          writes = 0;
+          foreach (env.ports[c]) writes += env.ports[c].aw_count;
+          env.job_tag++;
+          env.zero_tables(job_c);
+          env.model_build_start();
+          env.begin_phase(TbPhaseBuild);
+          env.command_to(TbCmdStartBuild, TbStClear, TbStBuild);
+          env.wait_state(TbStBuild);
+          env.finish();
+          foreach (env.ports[c]) writes -= env.ports[c].aw_count;
+          if (writes != 0) tb_error($sformatf("%0d bucket writes in a build without tuples", -longint'(writes)));
+        end
       endcase
       env.expect_filter_valid(0, $sformatf("after writing %s with its own value", events[e]));
       expect_refused_probe($sformatf("start_probe after the %s write", events[e]));

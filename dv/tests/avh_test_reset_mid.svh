@@ -79,6 +79,12 @@ class avh_test_reset_mid extends avh_test_base;
       send_probe_batches(probe_keys, 128);
       env.finish();
       env.check_counters("filter-on job after a reset in the clear");
+
+      // Reset drops a valid filter
+      env.expect_filter_valid(1, "after a filter-on job finished from the probe phase");
+      env.reset();
+      env.init();
+      env.expect_filter_valid(0, "after a reset with a valid filter");
     end
 
     // Clean join on fresh tables

@@ -1,4 +1,4 @@
-// Mixed TKEEP lanes are dropped and counted; empty beats without TLAST have no effect
+// Mixed TKEEP lanes are dropped and counted; beats without tuples have no effect but their TLAST
 class avh_test_stream_errors extends avh_test_base;
   function new(avh_tb_env env);
     super.new(env, "stream_errors");
@@ -30,7 +30,7 @@ class avh_test_stream_errors extends avh_test_base;
         beat.tuples = 0;
         beat.batch = b;
         beat.first = (n == 0);
-        beat.last = (n == 9);
+        beat.last = (n == 9) && (b != 3);
         for (int lane = 0; lane < TbLanes; lane++) begin
           tb_tuple_t t;
           t = env.build_tuple(keys[(b * 40 + n * 4 + lane) % keys.size()], b * 100 + n * 4 + lane);
@@ -54,6 +54,15 @@ class avh_test_stream_errors extends avh_test_base;
           beat.last = 0;
           env.source.push(beat);
         end
+      end
+      if (b == 3) begin
+        // The last batch closed by a beat with TLAST and no tuple
+        beat.data = '0;
+        beat.keep = '0;
+        beat.tuples = 0;
+        beat.first = 0;
+        beat.last = 1;
+        env.source.push(beat);
       end
       batch = env.model.build_batch(b, job.join_type, good);
       env.scoreboard.add_batch(batch);

@@ -33,6 +33,11 @@ package avh_tests_pkg;
   `include "avh_test_error_random.svh"
   `include "avh_test_hop_slverr.svh"
   `include "avh_test_reset_phases.svh"
+  `include "avh_test_stress_random.svh"
+  `include "avh_test_bloom_anti_flood.svh"
+  `include "avh_test_review_absent_starve.svh"
+  `include "avh_test_review_stale_close.svh"
+  `include "avh_test_review_double_abort.svh"
 
   function automatic avh_test_base avh_create_test(string name, avh_tb_env env);
     avh_test_smoke         smoke;
@@ -63,6 +68,11 @@ package avh_tests_pkg;
     avh_test_error_random error_random;
     avh_test_hop_slverr hop_slverr;
     avh_test_reset_phases reset_phases;
+    avh_test_stress_random stress_random;
+    avh_test_bloom_anti_flood bloom_anti_flood;
+    avh_test_review_absent_starve review_absent_starve;
+    avh_test_review_stale_close review_stale_close;
+    avh_test_review_double_abort review_double_abort;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -171,6 +181,26 @@ package avh_tests_pkg;
       "reset_phases": begin
         reset_phases = new(env);
         return reset_phases;
+      end
+      "bloom_anti_flood": begin
+        bloom_anti_flood = new(env);
+        return bloom_anti_flood;
+      end
+      "review_absent_starve": begin
+        review_absent_starve = new(env);
+        return review_absent_starve;
+      end
+      "review_stale_close": begin
+        review_stale_close = new(env);
+        return review_stale_close;
+      end
+      "review_double_abort": begin
+        review_double_abort = new(env);
+        return review_double_abort;
+      end
+      "stress_random": begin
+        stress_random = new(env);
+        return stress_random;
       end
       "perf_build", "perf_probe", "perf_zipf", "perf_probe_b256", "perf_bloom", "perf_probe_bloom": begin
         perf = new(env, name);
