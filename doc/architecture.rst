@@ -129,8 +129,13 @@ named by ``ctrl.phase``. The owner changes only while both engines are idle
 and no ``VALID`` is raised. While ``stop`` is high, input entries are taken and
 dropped.
 
-A channel is ``idle`` when both engines are idle, the result queue is empty
-and no AXI transaction is outstanding or presented. An engine is idle when no
+A two-entry register stage sits between the result queue and the collector
+to shorten the collector's pick path. It adds one cycle of result latency and
+is flushed by ``stop``.
+
+A channel is ``idle`` when both engines are idle, the result queue and the
+register stage after it are empty and no AXI transaction is outstanding or
+presented. An engine is idle when no
 entry is in use, no tuple is pending, no bucket image awaits write-back and no
 done token is owed.
 
@@ -195,12 +200,16 @@ per cycle with the valid slots and writes one record per cycle into the
 result queue. With ``next_valid`` set the entry reads the next bucket with the
 same ID and keeps its list. At the chain end semi and anti records are written
 from each probe's matched flag and the entry is freed. Probes marked absent by
-the Bloom filter take no entry. When the result queue is full, the walk stops
-and reads already issued stay outstanding.
+the Bloom filter take no entry. In an anti join their records share the
+engine's output with the walk. The two sides take turns while both wait, so a
+long run of absent probes cannot hold back walk records or done tokens. When
+the result queue is full, the walk stops and reads already issued stay
+outstanding.
 
 Reads wait in two queues, one for home reads of new entries and one for chain
-hops, which take turns on AR. Hop counts are split in two halves with a
-pipelined limit flag. A probe enters the lookup only with a buffer slot
+hops, which take turns on AR. Each entry keeps its own hop counter, split in
+two halves with a pipelined limit flag and stepped by a registered one-hot
+flag, so no 64-way read-modify-write sits on one path. A probe enters the lookup only with a buffer slot
 reserved, so a hit never waits in the action stage. An entry closes when the
 first beat of its home read is taken, and the walk starts at least three
 cycles after that beat, which is longer than the compare-to-join latency, so
@@ -215,7 +224,9 @@ with rotating priority and packs them into one output beat. Done tokens are
 summed per tag. When all ``C`` tokens of the next expected tag are in, its end
 marker is sent after the records already taken. ``batch_closed`` pulses when
 an end marker (not an abort marker) is taken on ``m_axis``. After ``stop``
-the collector sends one abort marker behind any presented beat.
+the collector sends one abort marker behind any presented beat. The collector
+is idle only once both have been taken, and control refuses a start until
+then, so a beat of a stopped job never closes a batch of the next one.
 
 Control
 -------

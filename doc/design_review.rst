@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan raised the
-cases D1 to D5. Each row gives the case, its severity, what the design does
+cases D1 to D5. A review of the RTL against the specification raised E1 to
+E4, and the reset bench from unknown state found E5. Each row gives the case, its severity, what the design does
 about it and the test or run that covers it. Test names are those of
 ``dv/tests/regress.list``, and every one of them passes in ``make test``.
 
@@ -137,3 +138,42 @@ about it and the test or run that covers it. Test names are those of
      - The descriptor can be written only in the idle state. Other writes
        are refused.
      - ``registers``, ``tb_control``
+   * - E1
+     - A stopped job's end marker, still presented at the stop, is taken
+       after the next job has opened 16 batches. It closes one of them, so a
+       seventeenth batch reuses a tag that is still open.
+     - high
+     - A start is refused (``CONFIG_ERR`` 7) until the presented beat and
+       the abort marker of the stopped job have been taken.
+     - ``review_stale_close``
+   * - E2
+     - A second stop with the result stream still stalled writes its abort
+       marker over the first one, which is lost.
+     - medium
+     - As E1: the next job cannot start, so it cannot stop, before the first
+       abort marker has been taken.
+     - ``review_double_abort``
+   * - E3
+     - A beat of a stopped job taken after the next start counts in that
+       job's ``EMITTED`` and ``BATCHES``, and the specification did not say
+       which job it belongs to.
+     - low
+     - Closed by E1, since no such beat can be left at a start.
+     - ``review_stale_close``
+   * - E4
+     - In an anti join with the Bloom filter on, records of filter-absent
+       probes took the probe engine's output ahead of walk records and end
+       markers. One long batch of absent probes held a walk record back for
+       the whole batch (12,499 cycles for 16,384 probes with the sink ready a
+       quarter of the time).
+     - medium
+     - Absent records and the walk side take turns at the output while both
+       wait.
+     - ``review_absent_starve``, ``bloom_anti_flood``
+   * - E5
+     - ``RREADY`` and ``BREADY`` of the memory ports were high in reset,
+       although no port may accept a transfer before the synchronized reset
+       is released.
+     - medium
+     - The port mux holds both low until one cycle after the release.
+     - ``tb_gate_xstart``

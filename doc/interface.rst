@@ -689,6 +689,9 @@ becomes probe or idle. A drain into the probe phase with ``bloom_en`` set sets
      - command not valid in the current state
    * - 6
      - descriptor write outside the idle state
+   * - 7
+     - ``start_build`` or ``start_probe`` while a result beat of a stopped job
+       has not been taken
 
 A refused start leaves the state at idle.
 
@@ -756,7 +759,8 @@ The stop completes when no memory transaction is outstanding on any port, no
 the result stream. The state becomes stopped and ``stop_done`` is set.
 
 In the stopped state the input is accepted and discarded, so that beats of the
-stopped job cannot enter the next one. Software writes ``resume`` once its
+stopped job cannot enter the next one. Discarded beats are not checked. They
+count in no counter (``STREAM_ERRORS`` included) and raise no interrupt. Software writes ``resume`` once its
 source is quiet, and the state becomes idle.
 
 After a stop, the result stream carries one abort marker behind any beat that
@@ -765,6 +769,11 @@ flag bit 0 set, zero counts, the phase and join type of the stopped job, and
 the ``sequence`` of the first end marker of that phase not yet presented.
 It closes no batch. An abort in the clear state gives phase 1 (build) and
 sequence 0.
+
+A start is refused (``CONFIG_ERR`` 7) until the beat presented at the stop and
+the abort marker have both been taken. A beat of a stopped job therefore never
+counts in a later job or closes one of its batches, and each stop gets its own
+abort marker.
 
 After an abort or an exhausted overflow region, every bucket in memory holds
 exactly the tuples its count says, and ``INSERTED`` equals the number of tuples

@@ -30,7 +30,8 @@ The classes in ``avh_tb_pkg`` are:
   the burst's W data. AR, AW, W readiness and R, B validity are random or
   always on, and ARREADY, AWREADY and WREADY can each be held low. SLVERR or DECERR can be
   injected on chosen lines for reads or writes, and every error response
-  sent is logged with its address and port. A line never written reads as
+  sent is logged with its address and port. Each port takes addresses only
+  in its own channel's table and overflow region. A line never written reads as
   random data, so each test zeroes the home regions through a backdoor as the
   specification requires software to.
 - Protocol checks on every port: VALID held and payload stable until READY,
@@ -137,7 +138,9 @@ table.
    * - ``reset_mid``
      - reset in the build phase and in the probe phase with traffic
        outstanding, an ID read presented in the first cycle after each
-       release and taken by the third, then a clean join on fresh tables
+       release and taken by the third, then a clean join on fresh tables;
+       with the filter, a reset in the clear state and a reset that drops
+       a valid filter
      -
    * - ``registers``
      - unmapped addresses, partial WSTRB, every descriptor refusal, commands
@@ -146,7 +149,8 @@ table.
      - D5
    * - ``stream_errors``
      - mixed TKEEP lanes dropped and counted in ``STREAM_ERRORS`` with the
-       stream interrupt; beats without tuples inside a batch
+       stream interrupt; beats without tuples inside a batch, and a batch
+       closed by a beat with TLAST and no tuple
      -
    * - ``chain_loop``
      - a chain looped in memory by backdoor; the probe must stop with the
@@ -190,11 +194,34 @@ table.
    * - ``bloom_stale``
      - ``filter_valid`` set by a drain into probe with ``bloom_en``, kept by
        ``finish`` and by ``PRED_LO``/``PRED_HI`` writes, cleared by
-       ``start_build`` and by writes of ``JOB``, ``EPOCH``, ``TABLE_BASE``
-       and ``OVF_LIMIT`` with their own values; ``start_probe`` with the
+       ``start_build`` and by writes of ``JOB``, ``EPOCH``, ``TABLE_BASE``,
+       ``OVF_BASE`` and ``OVF_LIMIT`` with their own values; ``start_probe`` with the
        filter on after each clear, after a build without the filter and
        after a build finished from the build phase is refused with
        ``CONFIG_ERR`` 4 and leaves the state idle
+     -
+   * - ``bloom_anti_flood``
+     - filter-on builds with chains of four buckets on four hot buckets per
+       channel, then probe streams at full rate in which 88% of the probes
+       are marked absent by the filter and the rest are false positives on
+       the hot buckets or build keys, so their chains are walked. Anti joins
+       on all channels and on one, with TREADY always set, at 50% and at
+       25%, in batches of 128 and as one batch of up to 4,096 probes, and
+       one mix at two stream lengths. Inner and semi joins on all channels
+       and on one. Results and markers against the model, no batch opened
+       with 16 open (also read in ``STATUS.open_batches``), no semi or anti
+       record before the read of the last bucket of its chain, and no
+       20,000 cycles without an input beat. Per stream it prints the cycles
+       from a batch's last beat to its end marker, from a probe's beat to its
+       record by quarter of the stream, the age of the oldest walk probe
+       still owing its record every 500 cycles, and the cycles from the last
+       bucket read to the record. The specification gives no latency bound,
+       so none is checked
+     -
+   * - ``bloom_stale_start``
+     - ``bloom_stale`` with one more table whose valid filter is cleared by
+       ``start_build`` alone, on the same descriptor, for a build without
+       tuples that must write no bucket
      -
    * - ``predicate_bounds``
      - a build with a predicate that would reject everything (no effect);
@@ -266,6 +293,52 @@ table.
        and must not be taken before ``start_build``. Every register
        listed with a reset value is read back. Then a full join
      -
+   * - ``stress_random``
+     - 6 to 12 jobs per seed, each with its own draws: join type, Bloom
+       filter and predicate (where built in) with equal, empty, full or
+       random bounds, 2 to 2^10 buckets, overflow regions sized to the build
+       with no spare bucket, a few or many, keys unique, duplicated, hot, in
+       one channel or crowded into one bucket through the inverse hash,
+       batches of 1 to 4 tuples up to thousands with empty batches, empty
+       beats ahead of and inside batches, TLAST on an empty beat of its own,
+       absent lanes (lane 0 too) and mixed lanes. Memory latency from 1 to
+       400 cycles with random or full readiness, source and sink at full or
+       random rate, and stalls of 100 to 1,000 cycles of the source, the
+       sink, ARREADY, AWREADY or WREADY. The build ends through the
+       ``probe`` command or through ``finish`` and ``start_probe``, and half
+       of the tables are probed a second time through ``start_probe`` (the
+       filter kept with new bounds, or a new join type). At most every other
+       job is aborted (in the build, the clear, either drain or the probe)
+       or reset in mid-traffic (build, clear or probe), with the stop checks
+       of ``abort_sweep`` and the reset checks of ``reset_mid``. Clean phases
+       get every marker, record, counter, ``STREAM_ERRORS`` and table check.
+       Three seeds
+     -
+   * - ``review_stale_close``
+     - a build batch whose marker is presented with the sink stalled, abort
+       and resume: ``start_build`` and ``start_probe`` refused with
+       ``CONFIG_ERR`` 7 until the marker and the abort marker are taken.
+       Then 16 one-tuple batches with ARREADY held: 16 beats taken and
+       ``STATUS.open_batches`` 16
+     - E1, E3
+   * - ``review_double_abort``
+     - two stops with the sink stalled: the second job's start is refused
+       until the first abort marker is taken, and each stop gives its own
+       abort marker
+     - E2
+   * - ``review_absent_starve``
+     - anti join with the filter on: one probe that walks its chain, then a
+       batch of 3,000 filter-absent probes to the same channel. The walk
+       batch's marker must come within a bound set by the chain, not by the
+       absent batch
+     - E4
+   * - ``tb_gate_xstart``
+     - the block at the layout size from unknown state (four-state, the RAM
+       contents included): every control output known in and after reset,
+       every ``VALID`` and ``READY`` low in reset, an ID read accepted by the
+       third cycle after release. The same bench runs on the gate-level
+       netlist in ``make pnr``
+     - E5
    * - ``perf_build``
      - 2^18 unique keys, 2^14 buckets per channel, batches of 4,096, latency
        100 to 200, memory and streams never stalled
@@ -301,6 +374,144 @@ fail the test, and the results are still checked against the model.
 The Bloom and predicate tests read ``CAPABILITY`` first. In a build without
 the unit they print ``SKIP <name>`` with the register value and pass, so the
 reduced build runs them as a check of that bit only.
+
+Cover points
+------------
+
+The functional cover points are ``cover property`` statements in
+``dv/tb/avh_tb_cover.sv``, a module bound into ``tb_top``. They watch the
+ports only. Register events are seen on ``s_axil`` as the value a read
+returned, so a refusal or an error counts once the test has read it. The
+state a command or a reset meets is the ``STATUS.state`` read last, trusted
+until the next ``CONTROL`` write, a rising ``irq`` or a reset. One point
+needs the reference model and is counted by the scoreboard. Open batches
+are counted from the first beat taken to the end marker taken, and the count
+restarts when idle or a stop is read. ``make coverage`` lists every point
+below with its hits and fails when one is never hit, missing from the
+module or from the coverage data, or when the module has a point that is
+not listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 50 22
+
+   * - points
+     - observed
+     - test
+   * - ``join_inner_records``, ``join_semi_records``,
+       ``join_anti_records``
+     - a probe end marker of the join type with ``emitted_count`` above zero
+     - ``join_types``
+   * - ``join_count_matches``
+     - a count-only probe end marker with ``match_count`` above zero
+     - ``join_types``
+   * - ``bloom_inner_records``, ``bloom_semi_records``,
+       ``bloom_anti_records``, ``bloom_count_matches``
+     - the same with ``JOB.bloom_en`` read back set
+     - ``bloom_no_fn``
+   * - ``bloom_absent_anti_record``
+     - an anti record taken whose probe the model's filter marks absent
+     - ``bloom_no_fn``
+   * - ``predicate_filtered``
+     - ``FILTERED`` read above zero
+     - ``predicate_bounds``
+   * - ``empty_batch``
+     - a beat without tuples and with TLAST taken while no batch is partly
+       accepted
+     - ``build_markers``, ``short_batches``
+   * - ``bare_tlast_close``
+     - a beat without tuples and with TLAST that closes a partly accepted
+       batch
+     - ``stream_errors``
+   * - ``empty_beat``
+     - a beat without tuples and without TLAST taken
+     - ``inner_random``, ``stream_errors``
+   * - ``mixed_tkeep``
+     - a beat with a mixed lane taken
+     - ``stream_errors``
+   * - ``open_batches_16``
+     - 16 batches open at once
+     - ``short_batches``
+   * - ``batch_limit_hold``
+     - a beat that would open a 17th batch held, then taken
+     - ``short_batches``
+   * - ``stopped_input_discarded``
+     - a beat taken in the stopped state
+     - ``abort_leftover``
+   * - ``four_records``
+     - a record beat with four records taken
+     - ``inner_random``
+   * - ``result_stall_32``
+     - a result beat held for 32 cycles without TREADY
+     - ``abort_stall``
+   * - ``reads_outstanding_64``
+     - 64 reads outstanding on one port, counted from ARVALID
+     - ``interleave64``
+   * - ``read_interleave``
+     - an R beat of one ID taken between the two beats of another
+     - ``interleave64``
+   * - ``err_read_slverr_build``, ``err_read_decerr_build``
+     - ``ERR_INFO`` read valid with code 1 or 2 and phase build
+     - ``build_errors``
+   * - ``err_read_slverr_probe``, ``err_read_decerr_probe``
+     - ``ERR_INFO`` read valid with code 1 or 2 and phase probe
+     - ``hop_slverr``, ``error_random``
+   * - ``err_write_slverr_build``, ``err_write_decerr_build``
+     - ``ERR_INFO`` read valid with code 3 or 4 and phase build (the probe
+       phase writes nothing)
+     - ``build_errors``
+   * - ``err_overflow_build``
+     - ``ERR_INFO`` read valid with code 5, phase build
+     - ``overflow_exhausted``
+   * - ``err_chain_probe``
+     - ``ERR_INFO`` read valid with code 6, phase probe
+     - ``chain_loop``
+   * - ``err_count_nonzero``
+     - ``ERR_COUNT`` read above zero
+     - ``error_random``
+   * - ``abort_in_clear``, ``abort_in_build``, ``abort_in_drain``,
+       ``abort_in_probe``
+     - ``abort`` written in the state
+     - ``abort_sweep``, ``bloom_stale``
+   * - ``stop_done_sink_stalled``
+     - the stopped state read while a result beat presented before the stop
+       is still not taken
+     - ``abort_stall``
+   * - ``reset_in_clear``, ``reset_in_build``, ``reset_in_drain``,
+       ``reset_in_probe``, ``reset_in_stopping``
+     - ``rst_n`` asserted in the state
+     - ``reset_phases``, ``reset_mid``
+   * - ``reset_first_cycle_access``, ``reset_first_cycle_beat``
+     - after a reset outside idle, a register access or a beat presented in
+       the first cycle after the release
+     - ``reset_mid``, ``reset_phases``
+   * - ``config_err_log2_buckets``, ``config_err_alignment``,
+       ``config_err_empty_overflow``, ``config_err_command``,
+       ``config_err_locked``
+     - ``CONFIG_ERR`` read with the cause 1, 2, 3, 5 or 6
+     - ``registers``
+   * - ``config_err_filter_invalid``
+     - ``CONFIG_ERR`` read with the cause 4
+     - ``bloom_stale``
+   * - ``start_build_refused``, ``start_probe_refused``
+     - the start written, then idle read before any other command
+     - ``registers``, ``bloom_stale``
+   * - ``filter_valid_clear_start_build``, ``filter_valid_clear_job``,
+       ``filter_valid_clear_epoch``, ``filter_valid_clear_table_base``,
+       ``filter_valid_clear_ovf_base``, ``filter_valid_clear_ovf_limit``,
+       ``filter_valid_clear_reset``
+     - ``filter_valid`` read set, then read clear with this cause alone in
+       between
+     - ``bloom_stale``, ``bloom_stale_start``, ``reset_mid``
+   * - ``irq_phase_done``, ``irq_stop_done``, ``irq_error``,
+       ``irq_config``, ``irq_stream``
+     - ``INT_STATUS`` read with the bit set, enabled, while ``irq`` is high
+     - ``smoke``, ``abort_stall``, ``build_errors``, ``registers``,
+       ``stream_errors``
+
+A stop of a build clears ``filter_valid`` too, but no point covers it. A
+build always begins with ``start_build``, which clears the flag, so a build
+stop never finds it set.
 
 Running
 -------
