@@ -438,28 +438,34 @@ module avh_probe_engine
   // Absent records and the walk side (tokens first, then walk records) take
   // turns while both wait, so a long run of filter-absent probes cannot hold
   // back walk records and end markers. Any order is legal here: a token is
-  // ready only after every probe of its batch has left stage 2.
+  // ready only after every probe of its batch has left stage 2. The turn
+  // looks at the walk side one cycle late, because the stage 2 stall must
+  // come from flops; a turn given to a walk side that has just emptied is a
+  // one-cycle bubble.
   logic                                 out_ready;
   logic                                 out_valid;
   avh_result_t                          out_data;
   logic                                 grant_token;
   logic        [$clog2(OutDepth+1)-1:0] out_count;
-  logic                                 walk_side_valid;
+  logic                                 walk_side_valid_q;
   logic                                 absent_turn_q;
   logic                                 absent_wins;
 
-  assign walk_side_valid = token_valid || walk_valid;
-  assign absent_wins     = absent_record && (absent_turn_q || !walk_side_valid);
-  assign grant_absent    = out_ready && !drop && absent_wins;
-  assign grant_token     = out_ready && !drop && !absent_wins && token_valid;
-  assign grant_walk      = out_ready && !drop && !absent_wins && !token_valid && walk_valid;
-  assign out_valid       = grant_absent || grant_token || grant_walk;
+  assign absent_wins  = absent_record && (absent_turn_q || !walk_side_valid_q);
+  assign grant_absent = out_ready && !drop && absent_wins;
+  assign grant_token  = out_ready && !drop && !absent_wins && token_valid;
+  assign grant_walk   = out_ready && !drop && !absent_wins && !token_valid && walk_valid;
+  assign out_valid    = grant_absent || grant_token || grant_walk;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      absent_turn_q <= 1'b1;
-    end else if (out_ready && !drop && absent_record && walk_side_valid) begin
-      absent_turn_q <= !absent_turn_q;
+      walk_side_valid_q <= 1'b0;
+      absent_turn_q     <= 1'b1;
+    end else begin
+      walk_side_valid_q <= (token_valid && !grant_token) || (walk_valid && !grant_walk);
+      if (out_ready && !drop && absent_record && walk_side_valid_q) begin
+        absent_turn_q <= !absent_turn_q;
+      end
     end
   end
 
