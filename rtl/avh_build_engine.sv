@@ -410,6 +410,7 @@ module avh_build_engine
       .flush       (stop_q),
       .append      (act_append),
       .append_sel  (append_sel),
+      .link_sel    (act_hit_q),
       .append_tuple({act_entry_q.payload, act_entry_q.key}),
       .append_tag  (act_entry_q.tag),
       .slot_avail  (slot_avail),
@@ -532,8 +533,7 @@ module avh_build_engine
   );
 
   // ERRORS (captured, then one reported per cycle)
-  // Every source waits one more stage, where the low part of the read error's
-  // bucket address is added, so the sources keep their order.
+  // Every source waits a stage for the low address add of a read error, to keep the order
   logic                          rd_err_q;
   avh_err_e                      rd_err_code_q;
   logic          [   IndexW-1:0] rd_err_index_q;

@@ -13,6 +13,7 @@ module avh_build_pending
     input  logic               flush,         // drop every list at once
     input  logic               append,
     input  logic [Entries-1:0] append_sel,    // one-hot list to append to
+    input  logic [Entries-1:0] link_sel,      // append_sel, or zero for a list known to be empty
     input  logic [ TupleW-1:0] append_tuple,
     input  logic [   TagW-1:0] append_tag,
     output logic               slot_avail,
@@ -61,6 +62,9 @@ module avh_build_pending
   );
 
   // LIST SELECT (one-hot AND-OR)
+  // The tail to link is selected by link_sel, which comes from a register, and
+  // not by append_sel, which waits for the free entry pick. A new entry has an
+  // empty list, so it needs no link.
   logic [SlotIdxW-1:0] pop_tail;
   logic [SlotIdxW-1:0] sel_head;
   logic                sel_nonempty;
@@ -78,8 +82,8 @@ module avh_build_pending
       sel_nonempty |= pop_sel[e] & nonempty_q[e];
       sel_appended |= pop_sel[e] & append_sel[e];
       pop_tail |= pop_sel[e] ? tail_q[e] : '0;
-      append_tail |= append_sel[e] ? tail_q[e] : '0;
-      append_nonempty |= append_sel[e] & nonempty_q[e];
+      append_tail |= link_sel[e] ? tail_q[e] : '0;
+      append_nonempty |= link_sel[e] & nonempty_q[e];
     end
   end
 
@@ -187,6 +191,9 @@ module avh_build_pending
   /* verilator lint_off SYNCASYNCNET */
   a_append_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) append |-> $onehot(append_sel));
+  a_link_matches_append :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    append |-> (link_sel == append_sel) || ((link_sel == '0) && !(|(append_sel & nonempty_q))));
   a_append_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n) append |-> slot_avail);
   a_pop_nonempty :

@@ -14,6 +14,7 @@ module avh_hash_mix
   localparam int unsigned ChunkW = 16;
   localparam int unsigned Chunks = HashW / ChunkW;
   localparam int unsigned ChunkSumW = ChunkW + 1;
+  localparam int unsigned StoredRows = 4;  // carry-save rows between stages 1 and 2
 
   localparam logic [HashW-1:0] Multiplier[Rounds] = '{HashMul1, HashMul2};
 
@@ -30,7 +31,7 @@ module avh_hash_mix
     logic              propagate;
   } chunk_t;
 
-  typedef logic [2:0][HashW-1:0] rows3_t;
+  typedef logic [StoredRows-1:0][HashW-1:0] rows_t;
 
   function automatic csa_t csa(input logic [HashW-1:0] a, input logic [HashW-1:0] b,
                                input logic [HashW-1:0] c);
@@ -68,16 +69,17 @@ module avh_hash_mix
   endfunction
 
   // Shifted copies of the value for the digits of the multiplier, reduced to
-  // three rows by levels of 3:2 compressors. A negative digit adds the inverted
-  // copy, and the ones that complete the negations form one constant row.
-  function automatic rows3_t compress(input logic [HashW-1:0] value, input logic [HashW-1:0] plus,
-                                      input logic [HashW-1:0] minus);
+  // at most four rows by levels of 3:2 compressors. A negative digit adds the
+  // inverted copy, and the ones that complete the negations form one constant
+  // row.
+  function automatic rows_t compress(input logic [HashW-1:0] value, input logic [HashW-1:0] plus,
+                                     input logic [HashW-1:0] minus);
     logic        [HashW-1:0] rows      [HashW+1];
     int unsigned             count;
     int unsigned             groups;
     logic        [HashW-1:0] negations;
     csa_t                    part;
-    rows3_t                  result;
+    rows_t                   result;
     count     = 0;
     negations = '0;
     for (int unsigned b = 0; b <= HashW; b++) begin
@@ -96,7 +98,7 @@ module avh_hash_mix
     end
     rows[count] = negations;
     count++;
-    while (count > 3) begin
+    while (count > StoredRows) begin
       groups = count / 3;
       for (int unsigned g = 0; g < groups; g++) begin
         part        = csa(rows[3*g], rows[3*g+1], rows[3*g+2]);
@@ -106,9 +108,12 @@ module avh_hash_mix
       for (int unsigned k = 3 * groups; k < count; k++) begin
         rows[k-groups] = rows[k];
       end
+      for (int unsigned k = count - groups; k < count; k++) begin
+        rows[k] = '0;
+      end
       count -= groups;
     end
-    for (int unsigned k = 0; k < 3; k++) begin
+    for (int unsigned k = 0; k < StoredRows; k++) begin
       result[k] = rows[k];
     end
     return result;
@@ -129,9 +134,10 @@ module avh_hash_mix
 
   // ROUNDS
   // A round multiplies by a constant in three stages: the shifted copies of the
-  // input for the digits of the multiplier, compressed to three rows; the last
-  // compressor and the sum in 16-bit chunks; the carries between the chunks and
-  // the xorshift.
+  // input for the digits of the multiplier, compressed to four rows; the last
+  // two compressor levels and the sum in 16-bit chunks; the carries between the
+  // chunks and the xorshift. Stage 1 stops at four rows because the xorshift of
+  // the key ahead of it in round 0 leaves no room for one more level.
   logic [HashW-1:0] round_in[Rounds];
   logic [HashW-1:0] round_out_q[Rounds];
 
@@ -144,15 +150,17 @@ module avh_hash_mix
     localparam logic [HashW-1:0] Minus = signed_digits(Multiplier[r], 1'b1);
 
     // Stage 1: partial products in carry-save form
-    rows3_t rows_q;
-    csa_t   product_rows;
+    rows_t rows_q;
+    csa_t  partial_rows;
+    csa_t  product_rows;
 
     always_ff @(posedge clk) begin
       rows_q <= compress(round_in[r], Plus, Minus);
     end
 
-    // Stage 2: last compressor level and chunk sums
-    assign product_rows = csa(rows_q[0], rows_q[1], rows_q[2]);
+    // Stage 2: last compressor levels and chunk sums
+    assign partial_rows = csa(rows_q[0], rows_q[1], rows_q[2]);
+    assign product_rows = csa(partial_rows.sum_bits, partial_rows.carry_bits, rows_q[3]);
 
     chunk_t chunk_q[Chunks];
 
