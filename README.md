@@ -43,6 +43,11 @@ Two configurations ship. `avh_hash_join` with `avh_pkg::AvhCfgDefault` is the
 default build with the Bloom filter and the predicate. `avh_hash_join_reduced`
 is the build without them. Lint, elaboration and tests run on both.
 
+The layout and the gate-level runs take the whole block at a reduced size,
+`avh_pkg::AvhCfgLayout` (2 channels, 16 entries, 32 slots, Bloom filter and
+predicate on), through the wrapper `layout/avh_hash_join_layout.sv`. The full
+size (2.2 million cells) is synthesized and timed only.
+
 ## Use
 
 | command | what it runs |
@@ -55,6 +60,8 @@ is the build without them. Lint, elaboration and tests run on both.
 | `make mutants` | the 30 one-line RTL faults of `scripts/mutants/mutants.tsv` against their tests |
 | `make model` | Murphi models of the build and probe protocols (outside CI, needs the rumur package) |
 | `make synth` | synthesis of the default build for ASAP7 at 575 MHz (outside CI) |
+| `make pnr` | release flow at the layout size: synthesis, place and route at the slow and fast corners, sign-off checks, routed-netlist equivalence, and `make gatesim` (outside CI) |
+| `make gatesim` | the synthesized layout-size netlist runs `smoke`, and the reset bench from unknown state (outside CI) |
 
 `.ci/run` runs lint, elab, test, coverage, formal and mutants. Tool-specific
 commands are kept in `tools/`, whose README says which tool runs each step.
@@ -70,21 +77,24 @@ batches of 4,096 tuples. All figures come from `make test` (default build).
 | case | target | measured |
 |---|---|---|
 | build, 2^18 unique keys (`perf_build`) | >= 2.0 tuples/cycle | 2.824 |
-| probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.931 |
+| probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.932 |
 | probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.928 |
-| probe, 256-tuple batches (`perf_probe_b256`) | none | 3.865 |
+| probe, 256-tuple batches (`perf_probe_b256`) | none | 3.864 |
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
-| probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.925 |
+| probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.927 |
 
-`make test` runs 97 tests (both builds) in about 5 minutes on 8 cores.
+`make test` runs 112 tests (both builds) in about 10 minutes on 8 cores. `.ci/run`
+took 48 minutes on a loaded 8-core machine, most of it in `make coverage`
+(27 minutes, of which the longest single run is a `stress_random` seed at -O0).
 
-Coverage from `make coverage`: 99.7% of RTL lines and 98.5% of RTL branches
-(Verilator's line and if/else arm points) over the functional top-level and
-unit tests, with assertion code excluded as listed in
-`dv/coverage_waivers.txt`.
+Coverage from `make coverage`: 99.8% of RTL lines and 98.8% of RTL
+branches (Verilator's line and if/else arm points) over the functional
+top-level and unit tests, with assertion code and one constant function
+excluded as listed in `dv/coverage_waivers.txt`. All 62 cover points of
+the test plan are hit.
 
-Mutants from `make mutants`: 28 of 30 killed, 2 waived with their reasons in
-the table.
+Mutants from `make mutants`: 28 of 30 killed, 2 waived with their
+reasons in the table.
 
 Formal from `make formal` (SymbiYosys at four entries, router at two
 channels): never two entries for one bucket (build) and never two open entries
@@ -96,23 +106,62 @@ of at most 4 are proved unbounded. The write-record count is bounded at depth
 `formal/README.rst` states.
 
 Synthesis from `make synth` (default build, ASAP7 slow corner, 1739 ps,
-before placement): 2,147,475 cells, 522,722 flops, 160 macros (32
+before placement): 2,197,431 cells, 529,954 flops, 160 macros (32
 fakeram7_64x256 bucket RAMs, 64 fakeregfile_128x64 tuple buffers, 64
-fakeram_256x64 Bloom banks), worst setup slack -159 ps with an ideal clock.
+fakeram_256x64 Bloom banks), worst setup slack -9.2 ps with an ideal clock.
+
+Layout from `make pnr` (layout size, ASAP7, 1739 ps at both corners, stock
+flow with 4 cores):
+
+| figure | value |
+|---|---|
+| cells after synthesis | 366,399 (94,085 flops, 64 fakeram_256x64) |
+| cells after layout | 448,545 without fill, tap and decap cells |
+| die, utilization | 505.4 x 505.4 um, 43.0% |
+| unrouted nets, router DRC violations | 0, 0 |
+| slow corner (WC) setup / hold slack | -52.3 ps (missed, see known issues) / +42.0 ps |
+| fast corner (BC) setup / hold slack | +628.1 ps / +10.1 ps |
+| routed netlist against the RTL | equivalent, 64 macros compared at their pins (control rule off, see known issues) |
+
+Gate-level from `make gatesim`: the layout-size netlist (366,399 cells)
+passes `smoke` in the same number of cycles as the RTL (1,939), and from unknown
+state every control output is known in and after reset, with every `VALID`
+and `READY` low in reset.
 
 ## Known issues
 
-- The clock target is missed before placement: `make synth` reports -159 ps
-  worst slack (total -286 ns) at 1739 ps after two rounds of fixes. The
-  worst paths are the probe engine's per-entry hop counters (a 64-way read,
-  an increment and a write-back with high fan-out) and the build engine's
-  lookup action stage. Registering the hop count read and duplicating the
-  action-stage flags are the next fixes.
+- The clock target is missed before placement at the full size:
+  `make synth` reports -9.2 ps worst slack at 1739 ps after four rounds of
+  fixes (-550, -159, -40 and -9 ps). The only failing endpoints are the
+  matched flags of the probe buffer, written from the walk's slot compare
+  through a 128-way decode with high fan-out (178 ps total negative slack).
+  The synthesis estimate of the layout (wires, clock tree, port buffers)
+  misses the clock by 41 ps, on a path from the probe engine's stop flag to
+  a memory port output. The layout-size block meets the clock after layout
+  at both corners.
+- `make pnr` misses setup at the slow corner by 52.3 ps (total -8.4 ns) on
+  paths from the memory port inputs (`m_axi_rsp`) to the one-hot B ID
+  register of the build write queue and to the flop bucket RAM of the
+  layout size. About 1.4 ns of each such path is hold buffering, added
+  because the 50 ps minimum input delay meets a clock insertion delay of
+  about 460 ps at the registers. The RTL before the last timing round passed
+  the same flow with +87.0 ps (WC setup) and +17.8 ps (BC hold). Registering
+  the memory responses at the port, or an input hold budget that accounts
+  for the insertion delay, are the next steps.
+- The routed-netlist equivalence check of `make pnr` passes only with the
+  checker's control rule off, because the checker finds no partner for the
+  reset synchronizer register inside the top. Glitches on clocks and clears
+  are then not looked for by the proof. The layout checks instead that every
+  register's clear comes from the synchronizer through buffers and inverters
+  alone. `make synth-equiv` (the synthesized full-size netlist) stops because
+  its script reads the reference without the macro libraries.
+- `syn/avh.sdc` cuts the synchronized reset by its net name in the top, so it
+  applies to the full top only. The layout and the gate-level netlist use
+  `layout/avh_layout.sdc`, which times that reset instead.
 - The formal write-record count is bounded at depth 10 only, and the probe
-  freeing bound is derived by counting, not proved as one property.
-- Place and route, the routed-netlist equivalence check and the gate-level
-  test of a release (`make pnr`) are not written yet. The equivalence check
-  gives no answer on the full top with its internal reset synchronizer.
+  freeing bound is derived by counting, not proved as one property. On a
+  loaded machine the probe `bound` proof can take longer than the 900 s
+  time-out of `make formal`, which then fails.
 - Mutant m27 (the sum of extra errors in a channel) survives and is waived:
   the tests bound `ERR_COUNT` from above only, so two errors of the probe
   engine in one cycle are never counted exactly by a test.
@@ -120,15 +169,27 @@ fakeram_256x64 Bloom banks), worst setup slack -159 ps with an ideal clock.
   units only. Control and the predicate start from random state in their
   unit tests, because a reset that is already low at time zero is applied by
   the simulator only at the first clock edge, where their in-reset assertions
-  sample.
+  sample. `tb_gate_xstart` starts the whole block from unknown values.
 - A drain or stop completes after eight quiet samples of the registered idle
   signals in a row. This relies on every unit showing work within five cycles
-  of taking it, which holds for the current units but is not proved.
+  of taking it. A reading of every hand-off found a longest gap of one cycle
+  (the Bloom clear start), but this is not proved.
+- In an anti join with the Bloom filter on, walk records get at least one
+  output slot in three while filter-absent records wait. The specification
+  gives no latency bound. With `bloom_anti_flood` at `+FLOOD=16384` (one
+  batch of 16,384 probes, 88% absent, the sink ready a quarter of the time)
+  a walk record came at most 1,829 cycles after its beat, flat over the
+  stream (12,499 cycles and growing before the turns were added).
 - The Murphi models leave out spills, slot limits, bucket RAM port conflicts,
   AXI handshakes, stops, errors, batch tags and epochs.
-- Performance limits found by the unit tests: a Bloom bank hit by all four
-  lanes fills at 0.5 and looks up at 1.0 lookups per cycle, and the collector
-  takes one done token per cycle, so one-beat batches close at about one per
-  16 cycles.
+- Performance limits found by the tests: a Bloom bank hit by all four lanes
+  fills at 0.5 and looks up at 1.0 lookups per cycle, the collector takes one
+  done token per cycle, so one-beat batches close at about one per 16
+  cycles, and a table of very few buckets with long chains walks about one
+  bucket read per chain at a time (0.05 tuples per cycle for 4 buckets per
+  channel and 768 duplicate keys in `stress_random`).
 - The perf tests do not run under Verilator (too slow at the coverage build's
   `-O0`), so coverage counts the functional tests only.
+- Several top-level tests assume the shipped 16 channels (`interleave64`,
+  `registers`, `bloom_stale`). At the layout size only `smoke`,
+  `inner_random` and `join_types` are run.
