@@ -83,9 +83,9 @@ batches of 4,096 tuples. All figures come from `make test` (default build).
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
 | probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.927 |
 
-`make test` runs 112 tests (both builds) in about 10 minutes on 8 cores. `.ci/run`
-took 48 minutes on a loaded 8-core machine, most of it in `make coverage`
-(27 minutes, of which the longest single run is a `stress_random` seed at -O0).
+`make test` runs 112 tests (both builds). `.ci/run` took 48 minutes on a
+loaded 8-core machine, most of it in `make coverage` (27 minutes, of which
+the longest single run is a `stress_random` seed at -O0).
 
 Coverage from `make coverage`: 99.8% of RTL lines and 98.8% of RTL
 branches (Verilator's line and if/else arm points) over the functional
