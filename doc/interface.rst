@@ -6,8 +6,8 @@ memory behind 16 AXI4 manager ports. The build relation is inserted into the
 table, then the probe relation is looked up in it. Every tuple is hashed once
 at the input and its hash selects the one channel that holds its bucket, so
 channels never exchange traffic. The scheme follows the pre-partitioned HBM
-hash join in *Database Acceleration on FPGAs* (J. Fang, 2019), chapter
-"Accelerating hash joins on HBM".
+hash join in *Database Acceleration on FPGAs* (J. Fang, 2019), chapter 5,
+"Accelerating Hash Joins".
 
 This document is what a testbench or a driver may rely on. Everything not
 stated here is implementation detail and may change.
@@ -480,6 +480,11 @@ gives the same map.
      - RO
      - 0
      - lanes dropped for mixed ``tkeep``
+   * - 0x040
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - release: major [31:16], minor [15:8], patch [7:0] (1.0.0)
    * - 0x100 + 8*i
      - ``COUNTER_LO[i]``
      - RO

@@ -60,7 +60,7 @@ module avh_csr
   localparam int unsigned ChanSelW = (Channels > 1) ? $clog2(Channels) : 1;
   localparam int unsigned ChanWordW = ChanStrideLsb - WordLsb;
   localparam int unsigned ChanWords = 1 << ChanWordW;
-  localparam int unsigned JobIndexW = 4;
+  localparam int unsigned JobIndexW = 5;
   localparam int unsigned JobWords = 1 << JobIndexW;
   localparam logic [LiteAddrW-1:0] JobEnd = LiteAddrW'(JobWords * LiteStrbW);
   localparam logic [LiteAddrW-1:0] CounterEnd =
@@ -426,6 +426,7 @@ module avh_csr
     job_words[RegErrCount[WordLsb+:JobIndexW]]     = err_count;
     job_words[RegConfigErr[WordLsb+:JobIndexW]]    = LiteDataW'(config_err_q);
     job_words[RegStreamErrors[WordLsb+:JobIndexW]] = stream_errors;
+    job_words[RegVersion[WordLsb+:JobIndexW]]      = AvhVersion;
 
     rd_kind                                        = RdZero;
     rd_word                                        = '0;

@@ -411,6 +411,7 @@ package avh_pkg;
 
   // REGISTER MAP (byte addresses)
   localparam logic [31:0] AvhId = 32'h4156_4831;
+  localparam logic [31:0] AvhVersion = 32'h0001_0000;  // major [31:16], minor [15:8], patch [7:0]
   localparam logic [LiteAddrW-1:0] RegId = 12'h000;
   localparam logic [LiteAddrW-1:0] RegCapability = 12'h004;
   localparam logic [LiteAddrW-1:0] RegControl = 12'h008;
@@ -427,6 +428,7 @@ package avh_pkg;
   localparam logic [LiteAddrW-1:0] RegErrCount = 12'h034;
   localparam logic [LiteAddrW-1:0] RegConfigErr = 12'h038;
   localparam logic [LiteAddrW-1:0] RegStreamErrors = 12'h03C;
+  localparam logic [LiteAddrW-1:0] RegVersion = 12'h040;
   localparam logic [LiteAddrW-1:0] RegCounterBase = 12'h100;
   localparam int unsigned RegCounterStride = 8;  // COUNTER_LO and COUNTER_HI
   localparam logic [LiteAddrW-1:0] RegChannelBase = 12'h400;

@@ -20,6 +20,7 @@
 #define AVH_REG_ERR_COUNT          0x034u
 #define AVH_REG_CONFIG_ERR         0x038u
 #define AVH_REG_STREAM_ERRORS      0x03Cu
+#define AVH_REG_VERSION            0x040u
 
 /* Job counters, i from AVH_COUNTER_* */
 #define AVH_REG_COUNTER_BASE       0x100u
@@ -52,6 +53,15 @@
 
 /* ID */
 #define AVH_ID_VALUE               0x41564831u
+
+/* VERSION */
+#define AVH_VERSION_MAJOR_SHIFT    16u
+#define AVH_VERSION_MAJOR_MASK     0xFFFF0000u
+#define AVH_VERSION_MINOR_SHIFT    8u
+#define AVH_VERSION_MINOR_MASK     0x0000FF00u
+#define AVH_VERSION_PATCH_SHIFT    0u
+#define AVH_VERSION_PATCH_MASK     0x000000FFu
+#define AVH_VERSION_VALUE          0x00010000u
 
 /* CAPABILITY */
 #define AVH_CAPABILITY_CHANNELS_SHIFT   0u

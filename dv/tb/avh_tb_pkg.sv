@@ -20,6 +20,7 @@ package avh_tb_pkg;
   localparam bit [11:0] TbRegErrCount = 12'h034;
   localparam bit [11:0] TbRegConfigErr = 12'h038;
   localparam bit [11:0] TbRegStreamErrors = 12'h03C;
+  localparam bit [11:0] TbRegVersion = 12'h040;
   localparam bit [11:0] TbRegCounterLo = 12'h100;  // + 8*i
   localparam bit [11:0] TbRegCounterHi = 12'h104;  // + 8*i
   localparam bit [11:0] TbRegTableBaseLo = 12'h400;  // + 0x20*c
@@ -34,6 +35,7 @@ package avh_tb_pkg;
   localparam int unsigned TbCounterStride = 8;
 
   localparam bit [31:0] TbIdValue = 32'h4156_4831;
+  localparam bit [31:0] TbVersionValue = 32'h0001_0000;  // release 1.0.0
 
   // CONTROL commands
   localparam int unsigned TbCmdStartBuild = 0;

@@ -32,8 +32,12 @@ class avh_test_registers extends avh_test_base;
 
     env.init();
 
+    // Release number
+    env.reg_read(TbRegVersion, value);
+    if (value != TbVersionValue) tb_error($sformatf("VERSION reads %h, expected %h", value, TbVersionValue));
+
     // Unmapped addresses read zero and ignore writes
-    unmapped = '{12'h040, 12'h0FC, 12'h168, 12'h3FC};
+    unmapped = '{12'h044, 12'h0FC, 12'h168, 12'h3FC};
     foreach (unmapped[i]) begin
       bit [11:0] addr;
       addr = unmapped[i];

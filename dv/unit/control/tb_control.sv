@@ -699,7 +699,7 @@ module tb_control;
     for (int n = 0; n < 40; n++) begin
       logic [LiteAddrW-1:0] addr;
       unique case (n % 4)
-        0: addr = 12'(12'h040 + 4 * $urandom_range(0, 47));
+        0: addr = 12'(12'h044 + 4 * $urandom_range(0, 46));
         1: addr = 12'(12'h168 + 4 * $urandom_range(0, 165));
         2: addr = 12'(12'h600 + 4 * $urandom_range(0, 639));
         default: addr = RegControl;
@@ -710,6 +710,7 @@ module tb_control;
     end
     expect_read(UnitA, RegEpoch, 32'h0000_ABCD, "after unmapped writes");
     expect_read(UnitA, RegId | 12'h3, AvhId, "ID at an unaligned byte address");
+    expect_read(UnitA, RegVersion, 32'h0001_0000, "VERSION");
     expect_no_refusal(UnitA, "after unmapped writes");
   endtask
 
