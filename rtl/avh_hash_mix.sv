@@ -11,6 +11,7 @@ module avh_hash_mix
 );
 
   localparam int unsigned Rounds = 2;
+  localparam int unsigned RoundStages = 3;
   localparam int unsigned ChunkW = 16;
   localparam int unsigned Chunks = HashW / ChunkW;
   localparam int unsigned ChunkSumW = ChunkW + 1;
@@ -209,10 +210,24 @@ module avh_hash_mix
     valid_q[HashStages-1] |-> out_hash == xorshift(
       xorshift(xorshift($past(in_key, HashStages)) * HashMul1) * HashMul2
   ));
+
+  // The first round alone, so a failure points at one of the two multiplies
+  a_round_model :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_q[RoundStages-1] |-> round_out_q[0] == xorshift(
+      xorshift($past(in_key, RoundStages)) * HashMul1
+  ));
+
+  a_valid_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_q[HashStages-1:1] == $past(valid_q[HashStages-2:0]));
+
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid_q));
   /* verilator lint_on SYNCASYNCNET */
 
-  if (HashStages != Rounds * 3) begin : g_stage_check
-    $error("avh_hash_mix: the pipeline has %0d stages", Rounds * 3);
+  if (HashStages != Rounds * RoundStages) begin : g_stage_check
+    $error("avh_hash_mix: the pipeline has %0d stages", Rounds * RoundStages);
   end
 
 endmodule
