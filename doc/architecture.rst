@@ -48,8 +48,25 @@ Ingress and hash
 
 The ingress registers the input beat, checks ``tkeep`` per lane, tags the beat
 with its batch (a 4-bit counter advanced on every ``tlast``) and runs four hash
-lanes. A multiply of the mix is built from the ten 16x16 partial products that
-reach the low 64 bits and summed over two stages, and the mix takes six stages.
+lanes. A lane takes six stages, three for each constant multiply:
+
+- Stage 1 (4) forms the product as shifted copies of its operand, one for each
+  nonzero digit of the multiplier in non-adjacent signed-digit form. A
+  negative digit adds the inverted copy, and the ones that complete the
+  negations form one constant row. Each multiplier gives 23 rows, and five
+  levels of 3:2 compressors reduce them to four rows. Stage 1 also applies the
+  first xorshift to the key.
+- Stage 2 (5) takes the last two compressor levels and adds the two rows in
+  16-bit chunks, keeping for each chunk its carry out and whether a carry
+  passes through it.
+- Stage 3 (6) resolves the carries between the four chunks and applies the
+  xorshift.
+
+The requirements describe each multiply as the ten 16x16 partial products
+that reach the low 64 bits. We tried that form and it missed the clock at the
+slow corner, because a single 16x16 constant multiply between two registers
+already takes longer than one stage, so the signed-digit form is kept.
+
 The hash pipeline never stalls. A beat is taken only when the output queue has
 room for it counting every beat in the pipeline, so the hash has no path to
 ``s_axis_tready``. The output queue is held as four per-lane flop arrays.
