@@ -64,7 +64,7 @@ lanes. A lane takes six stages, three for each constant multiply:
 
 The requirements describe each multiply as the ten 16x16 partial products
 that reach the low 64 bits. We tried that form and it missed the clock at the
-slow corner, because a single 16x16 constant multiply between two registers
+slow corner, because the slowest 16x16 constant multiply between two registers
 already takes longer than one stage, so the signed-digit form is kept.
 
 The hash pipeline never stalls. A beat is taken only when the output queue has
