@@ -33,11 +33,12 @@ module avh_probe_buffer
     input  logic [SlotIdW-1:0] tuple_raddr,
     output logic [ TupleW-1:0] tuple_rdata,
 
-    // Walk: the probe being emitted
+    // Walk: the probe in the compare stage and the probe being emitted
     input  logic [SlotIdW-1:0] stage_slot,
     output logic [   TagW-1:0] stage_tag,
+    input  logic               stage_move,    // the compared probe enters the emit stage
     input  logic [SlotIdW-1:0] emit_slot,
-    output logic               emit_matched,
+    output logic               emit_matched,  // held flag of the probe in the emit stage
     input  logic               emit_done,
     input  logic               emit_hit,
     input  logic               emit_release,
@@ -51,6 +52,11 @@ module avh_probe_buffer
   logic [SlotIdW-1:0] link_q     [Slots];
   logic [  Slots-1:0] last_q;
   logic [  Slots-1:0] matched_q;
+  logic               write_q;
+  logic [SlotIdW-1:0] write_slot_q;
+  logic               write_set_q;
+  logic               stage_matched;
+  logic               emit_matched_q;
   logic [   TagW-1:0] tag_q      [Slots];
   logic [SlotIdW-1:0] new_slot;
   logic               slot_avail;
@@ -60,7 +66,7 @@ module avh_probe_buffer
   assign take_slot    = new_slot;
   assign list_next    = link_q[list_slot];
   assign list_last    = last_q[list_slot];
-  assign emit_matched = matched_q[emit_slot];
+  assign emit_matched = emit_matched_q;
   assign stage_tag    = tag_q[stage_slot];
   assign empty        = &free_q;
 
@@ -102,24 +108,64 @@ module avh_probe_buffer
   // SLOT FLAGS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_q    <= '1;
-      last_q    <= '0;
-      matched_q <= '0;
+      free_q <= '1;
+      last_q <= '0;
     end else if (drop) begin
       free_q <= '1;
     end else begin
       if (take) begin
-        free_q[new_slot]    <= 1'b0;
-        matched_q[new_slot] <= 1'b0;
+        free_q[new_slot] <= 1'b0;
       end
       if (link_valid) begin
         last_q[link_slot] <= link_last;
       end
-      if (emit_done && emit_hit) begin
-        matched_q[emit_slot] <= 1'b1;
-      end
       if (emit_done && emit_release) begin
         free_q[emit_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // MATCHED FLAGS
+  // A flag is written a cycle after its probe leaves the emit stage, from
+  // registers only: set by a pass with a hit, cleared as the slot is freed.
+  // Drop clears them all, so a free slot always holds a clear flag and take
+  // needs no write. The walk reads a flop loaded as its probe enters the emit
+  // stage, with the pending write and the set of this cycle bypassed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= emit_done && (emit_hit || emit_release);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_slot_q <= emit_slot;
+    write_set_q  <= !emit_release;
+  end
+
+  always_comb begin
+    stage_matched = matched_q[stage_slot];
+    if (write_q && (write_slot_q == stage_slot)) begin
+      stage_matched = write_set_q;
+    end
+    if (emit_done && emit_hit && (emit_slot == stage_slot)) begin
+      stage_matched = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      matched_q      <= '0;
+      emit_matched_q <= 1'b0;
+    end else begin
+      if (drop) begin
+        matched_q <= '0;
+      end else if (write_q) begin
+        matched_q[write_slot_q] <= write_set_q;
+      end
+      if (stage_move) begin
+        emit_matched_q <= stage_matched;
       end
     end
   end
@@ -165,6 +211,49 @@ module avh_probe_buffer
   assert property (@(posedge clk) disable iff (!rst_n) tuple_re && !drop |-> !free_q[tuple_raddr]);
   a_no_take_on_drop :
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> !take && !reserve);
+  a_free_flag_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !drop |-> (matched_q & free_q & ~(Slots'(write_q) << write_slot_q)) == '0);
+
+`ifndef SYNTHESIS
+  // Matched flags as written without delay: set as a pass with a hit leaves
+  // the emit stage, cleared as the slot is taken. On every slot in use the
+  // delayed write with its bypass must agree with them, and so must the flag
+  // held for the emit stage.
+  logic [Slots-1:0] matched_ref_q;
+  logic [Slots-1:0] matched_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      matched_ref_q <= '0;
+    end else if (!drop) begin
+      if (take) begin
+        matched_ref_q[new_slot] <= 1'b0;
+      end
+      if (emit_done && emit_hit) begin
+        matched_ref_q[emit_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    matched_seen = matched_q;
+    if (write_q) begin
+      matched_seen[write_slot_q] = write_set_q;
+    end
+  end
+
+  a_matched_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !drop |-> ((matched_seen ^ matched_ref_q) & ~free_q) == '0);
+  a_matched_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage_move && !drop |-> !free_q[stage_slot] && stage_matched == (matched_ref_q[stage_slot] ||
+      (emit_done && emit_hit && (emit_slot == stage_slot))));
+  a_matched_emit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    emit_done |-> emit_matched == matched_ref_q[emit_slot]);
+`endif
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

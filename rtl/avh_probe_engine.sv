@@ -159,6 +159,7 @@ module avh_probe_engine
   logic        [   SlotIdW-1:0] emit_slot;
   logic        [   SlotIdW-1:0] stage_slot;
   logic        [      TagW-1:0] stage_tag;
+  logic                         stage_move;
   logic                         emit_matched;
   logic        [      TagW-1:0] emit_tag;
   logic                         emit_done;
@@ -381,6 +382,7 @@ module avh_probe_engine
       .tuple_rdata (tuple_rdata),
       .stage_slot  (stage_slot),
       .stage_tag   (stage_tag),
+      .stage_move  (stage_move),
       .emit_slot   (emit_slot),
       .emit_matched(emit_matched),
       .emit_done   (emit_done),
@@ -421,6 +423,7 @@ module avh_probe_engine
       .chain_err     (chain_err),
       .stage_slot    (stage_slot),
       .stage_tag     (stage_tag),
+      .stage_move    (stage_move),
       .emit_slot     (emit_slot),
       .emit_tag      (emit_tag),
       .emit_matched  (emit_matched),

@@ -45,6 +45,7 @@ module avh_probe_walk
     // Probe leaving the emit stage
     output logic [SlotIdW-1:0] stage_slot,
     input  logic [   TagW-1:0] stage_tag,
+    output logic               stage_move,
     output logic [SlotIdW-1:0] emit_slot,
     output logic [   TagW-1:0] emit_tag,
     input  logic               emit_matched,
@@ -252,6 +253,7 @@ module avh_probe_walk
   assign emit_done    = e_valid_q && !drop && (!want || (rec_grant && last_record));
   assign e_take       = !e_valid_q || emit_done;
   assign stage_slot   = c_slot_q;
+  assign stage_move   = c_move;
   assign emit_slot    = e_slot_q;
   assign emit_tag     = e_tag_q;
   assign emit_hit     = (e_match_q != '0);

@@ -142,6 +142,8 @@ module tb_probe_engine;
     int        hop_limit;
     fault_e    fault;
     int        fault_after;
+    bit        flag_reread;  // directed chains of two buckets, one probe per list
+    int        res_hold;     // results held this many cycles past the first one, -1 for none
   } knobs_t;
 
   function automatic knobs_t default_knobs(input avh_join_e jt);
@@ -165,6 +167,8 @@ module tb_probe_engine;
     k.hop_limit     = 33;
     k.fault         = FaultNone;
     k.fault_after   = 0;
+    k.flag_reread   = 1'b0;
+    k.res_hold      = -1;
     return k;
   endfunction
 
@@ -311,20 +315,41 @@ module tb_probe_engine;
     return {32'(batch), data};
   endfunction
 
-  // Builds the table image and the probe stream of a phase with its expected results
-  task automatic prepare_phase();
-    logic [63:0] build_keys                        [$];
-    int          build_index                       [$];
-    logic [63:0] chain_keys                        [int][$];
-    logic [63:0] chain_pays                        [int][$];
-    logic [63:0] hot_key;
-    int          hot_index;
-    int          buckets = 1 << knobs.log2_buckets;
-    int          batch = 0;
-    int          in_batch = 0;
-    int          batch_len;
-    int          loop_index = -1;
+  // Expected records and counts of one probe from the reference lookup
+  task automatic expect_probe(input avh_entry_t e, input int batch, input int m,
+                              input logic [63:0] pays[$], input bit chain_err);
+    batches[batch].probes++;
+    exp_probes++;
+    if (e.absent) begin
+      exp_absent++;
+      m = 0;
+      pays.delete();
+    end else begin
+      home_probed[int'(e.index)] = 1;
+    end
+    exp_chain_errs += int'(chain_err);
+    batches[batch].tok_matches += m;
+    exp_matches += m;
+    unique case (knobs.join_type)
+      JoinInner: begin
+        foreach (pays[j]) expected[rec_key(batch, {e.payload, pays[j]})]++;
+        batches[batch].emitted += m;
+      end
+      JoinSemi:
+      if (m > 0) begin
+        expected[rec_key(batch, {e.payload, e.key})]++;
+        batches[batch].emitted++;
+      end
+      JoinAnti:
+      if (m == 0) begin
+        expected[rec_key(batch, {e.payload, e.key})]++;
+        batches[batch].emitted++;
+      end
+      JoinCount: ;
+    endcase
+  endtask
 
+  task automatic clear_phase();
     mem.delete();
     resp_map.delete();
     home_probed.delete();
@@ -345,6 +370,59 @@ module tb_probe_engine;
     chan_cfg.ovf_base   = ovf_next;
     chan_cfg.ovf_limit  = ovf_next + addr_t'(hop_limit) * BucketBytes;
     join_type           = knobs.join_type;
+  endtask
+
+  // Matched flag read back soon after it is set. The chain has the probed key
+  // three times in its home bucket and other keys in one overflow bucket, so
+  // the flag is set by the first pass and decides a semi or anti record at
+  // the end of the second. The probe is alone in the walk, so with the results
+  // held its second pass reaches the compare stage while its first pass still
+  // waits to emit, or just after.
+  task automatic prepare_flag_reread();
+    avh_entry_t  e;
+    logic [63:0] key;
+    logic [63:0] keys    [$];
+    logic [63:0] pays    [$];
+    logic [63:0] hit_pays[$];
+    int          m;
+    bit          chain_err;
+
+    clear_phase();
+    batches.push_back('{0, 0, 0, 0});
+    key = rand64();
+    for (int j = 0; j < 6; j++) begin
+      keys.push_back((j < 3) ? key : rand64());
+      pays.push_back(rand64());
+    end
+    e           = '0;
+    e.key       = key;
+    e.index     = IndexW'($urandom_range(0, (1 << knobs.log2_buckets) - 1));
+    e.payload   = rand64();
+    e.batch_end = 1'b1;
+    lay_chain(int'(e.index), keys, pays, 1'b0, key);
+    ref_lookup(int'(e.index), e.key, m, hit_pays, chain_err);
+    if (chain_err || m != 3) fail("testbench flag chain not laid as planned");
+    in_q.push_back(e);
+    in_batch_q.push_back(0);
+    expect_probe(e, 0, m, hit_pays, chain_err);
+    foreach (batches[b]) batches[b].left = batches[b].emitted;
+  endtask
+
+  // Builds the table image and the probe stream of a phase with its expected results
+  task automatic prepare_phase();
+    logic [63:0] build_keys                        [$];
+    int          build_index                       [$];
+    logic [63:0] chain_keys                        [int][$];
+    logic [63:0] chain_pays                        [int][$];
+    logic [63:0] hot_key;
+    int          hot_index;
+    int          buckets = 1 << knobs.log2_buckets;
+    int          batch = 0;
+    int          in_batch = 0;
+    int          batch_len;
+    int          loop_index = -1;
+
+    clear_phase();
 
     // A hot key inserted 100 times gets a chain of 34 buckets on an index of its own
     hot_key             = rand64();
@@ -461,35 +539,7 @@ module tb_probe_engine;
       in_batch_q.push_back(batch);
       in_batch++;
 
-      batches[batch].probes++;
-      exp_probes++;
-      if (e.absent) begin
-        exp_absent++;
-        m = 0;
-        pays.delete();
-      end else begin
-        home_probed[int'(e.index)] = 1;
-      end
-      exp_chain_errs += int'(chain_err);
-      batches[batch].tok_matches += m;
-      exp_matches += m;
-      unique case (knobs.join_type)
-        JoinInner: begin
-          foreach (pays[j]) expected[rec_key(batch, {e.payload, pays[j]})]++;
-          batches[batch].emitted += m;
-        end
-        JoinSemi:
-        if (m > 0) begin
-          expected[rec_key(batch, {e.payload, e.key})]++;
-          batches[batch].emitted++;
-        end
-        JoinAnti:
-        if (m == 0) begin
-          expected[rec_key(batch, {e.payload, e.key})]++;
-          batches[batch].emitted++;
-        end
-        JoinCount: ;
-      endcase
+      expect_probe(e, batch, m, pays, chain_err);
     end
     foreach (batches[b]) batches[b].left = batches[b].emitted;
 
@@ -545,6 +595,10 @@ module tb_probe_engine;
   int          cov_interleave;
   int          cov_out_stall;
   int          cov_multi_match;
+  int          cov_flag_same;  // compared probe reads the flag its own slot sets this cycle
+  int          cov_flag_next;  // compared probe reads the flag its own slot set last cycle
+  int          cov_flag_end;  // semi or anti record decided by a flag of an earlier pass
+  longint      first_res_cycle;
   int          last_beat0_id;
 
   function automatic int batch_of_tag(input logic [TagW-1:0] tag);
@@ -748,7 +802,13 @@ module tb_probe_engine;
           recs_seen++;
         end
       end
-      res_ready <= ($urandom_range(99) < knobs.res_ready_pct);
+      if (res_valid && first_res_cycle < 0) first_res_cycle = cycle;
+      if (knobs.res_hold >= 0 &&
+          (first_res_cycle < 0 || cycle < first_res_cycle + longint'(knobs.res_hold))) begin
+        res_ready <= 1'b0;
+      end else begin
+        res_ready <= ($urandom_range(99) < knobs.res_ready_pct);
+      end
 
       // Idle only with nothing in flight
       if (idle && (reads.size() != 0 || axi_req.ar_valid || res_valid)) begin
@@ -765,6 +825,18 @@ module tb_probe_engine;
       end
       if (u_dut.walk_valid && !u_dut.grant_walk) cov_out_stall++;
       if (u_dut.u_walk.e_valid_q && $countones(u_dut.u_walk.e_match_q) > 1) cov_multi_match++;
+      if (u_dut.stage_move && u_dut.emit_done && u_dut.emit_hit &&
+          u_dut.emit_slot == u_dut.stage_slot) begin
+        cov_flag_same++;
+      end
+      if (u_dut.stage_move && u_dut.u_buffer.write_q &&
+          u_dut.u_buffer.write_slot_q == u_dut.stage_slot) begin
+        cov_flag_next++;
+      end
+      if (u_dut.emit_done && u_dut.emit_release && u_dut.emit_matched && !u_dut.emit_hit &&
+          knobs.join_type inside {JoinSemi, JoinAnti}) begin
+        cov_flag_end++;
+      end
     end
   end
 
@@ -789,6 +861,7 @@ module tb_probe_engine;
     err_reports = 0;
     err_cycle   = 0;
     first_err   = '0;
+    first_res_cycle = -1;
   endtask
 
   task automatic wait_quiet(input longint limit);
@@ -835,7 +908,8 @@ module tb_probe_engine;
     phase_name = name;
     knobs = k;
     @(negedge clk);
-    prepare_phase();
+    if (k.flag_reread) prepare_flag_reread();
+    else prepare_phase();
     clear_counts();
     active = 1'b1;
     pulse_phase_start();
@@ -1030,6 +1104,33 @@ module tb_probe_engine;
     k.in_valid_pct = 100;
     k.absent_pct   = 0;
     run_phase("hot", k);
+
+    // Matched flag read back one cycle after it is set, and in the same cycle.
+    // Holding the results for a swept time lines the second pass of a probe
+    // up with the emit of its first pass.
+    for (int jt = 0; jt < 3; jt++) begin
+      for (int lat = 1; lat <= 3; lat += 2) begin
+        for (int hold = 0; hold < 20; hold++) begin
+          k              = default_knobs(avh_join_e'(jt));
+          k.flag_reread  = 1'b1;
+          k.res_hold     = hold;
+          k.lat_min      = lat;
+          k.lat_max      = lat;
+          k.ar_ready_pct = 100;
+          k.r_gap_pct    = 0;
+          k.in_valid_pct = 100;
+          k.res_ready_pct = 100;
+          k.absent_pct   = 0;
+          k.long_chain   = 1'b0;
+          run_phase($sformatf("flag reread %s lat %0d hold %0d", k.join_type.name(), lat, hold), k);
+        end
+      end
+    end
+    $display("%s: flag reread coverage same-cycle %0d next-cycle %0d chain-end %0d", TestName,
+             cov_flag_same, cov_flag_next, cov_flag_end);
+    if (cov_flag_same == 0 || cov_flag_next == 0 || cov_flag_end == 0) begin
+      fail("a matched flag was never read in the cycle of its set or the cycle after");
+    end
 
     // Faults, each followed by a clean phase
     k              = default_knobs(JoinInner);
