@@ -223,6 +223,19 @@ long run of absent probes cannot hold back walk records or done tokens. When
 the result queue is full, the walk stops and reads already issued stay
 outstanding.
 
+The matched flags stay off the emit decision. A flag is written one cycle
+after its probe leaves the emit stage, from a registered slot and value. It is
+set by a pass with a hit and cleared when the slot is freed, and a stop or a
+halt clears all of them, so a slot is always taken with a clear flag. The walk
+does not read the flag array while it emits. The buffer loads the flag of the
+compared probe into one flop as that probe enters the emit stage, with the
+pending write and a set in the same cycle bypassed. The next pass of a probe
+can enter the emit stage in the cycle of its previous pass's set, or the cycle
+after, only in an inner join, where the flag is not used. In semi and anti
+joins a pass that is not the chain end never waits in the emit stage, so the
+next pass comes only after the hop read. Assertions compare the flags and the
+held flag with a copy written without delay.
+
 Reads wait in two queues, one for home reads of new entries and one for chain
 hops, which take turns on AR. Each entry keeps its own hop counter, split in
 two halves with a pipelined limit flag and stepped by a registered one-hot

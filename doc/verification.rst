@@ -513,6 +513,21 @@ A stop of a build clears ``filter_valid`` too, but no point covers it. A
 build always begins with ``start_build``, which clears the flag, so a build
 stop never finds it set.
 
+Unit testbenches
+----------------
+
+The unit testbenches in ``dv/unit`` check one unit each against a model of
+their own. The probe engine bench (``tb_probe_engine``, and
+``tb_probe_engine_small`` at the formal size) also runs a directed sweep of
+the matched flags. One probe walks a chain of two buckets whose home bucket
+holds its key three times, in inner, semi and anti joins, at memory latencies
+of 1 and 3 cycles. The results are held for 0 to 19 cycles after the first one
+is presented, so the second pass of the probe enters the emit stage in the
+cycle in which its first pass sets the flag, in the cycle after, or later. The
+records and counts are checked against the bench's reference lookup, and the
+bench fails unless the same-cycle read, the next-cycle read and a semi or anti
+record decided by an earlier pass's flag were each seen.
+
 Running
 -------
 
