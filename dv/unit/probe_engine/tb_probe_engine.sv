@@ -834,7 +834,7 @@ module tb_probe_engine;
         cov_flag_next++;
       end
       if (u_dut.emit_done && u_dut.emit_release && u_dut.emit_matched && !u_dut.emit_hit &&
-          knobs.join_type inside {JoinSemi, JoinAnti}) begin
+          knobs.flag_reread && knobs.join_type inside {JoinSemi, JoinAnti}) begin
         cov_flag_end++;
       end
     end
