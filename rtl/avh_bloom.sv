@@ -249,7 +249,11 @@ module avh_bloom
 
   assign clear_done = clear_done_q;
 
-  assign empty = (count_q == '0) && !clear_active_q && (&bank_idle);
+  // A clear counts from its start pulse, a cycle before clear_active_q
+  logic work_empty;
+
+  assign work_empty = (count_q == '0) && !clear_active_q && (&bank_idle);
+  assign empty      = work_empty && !clear_start;
 
   // ASSERTIONS
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use
@@ -275,7 +279,7 @@ module avh_bloom
   assert property (@(posedge clk) disable iff (!rst_n)
     take && (lane_lookup == '0) && (count_q == '0) |=> out_valid);
   a_clear_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_start |-> empty);
+  assert property (@(posedge clk) disable iff (!rst_n) clear_start |-> work_empty);
   a_clear_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) clear_done |-> !clear_active_q && $past(
       clear_active_q

@@ -44,10 +44,8 @@ module avh_control
   // Timing of commands, drains and stops
   localparam int unsigned CheckCycles = 2;  // descriptor check pipeline depth
   localparam int unsigned BoundaryCycles = 4;  // boundary in force before mid_batch is trusted
-  localparam int unsigned SettleCycles = 8;  // quiet samples in a row that end a drain or stop
   localparam int unsigned CheckCountW = $clog2(CheckCycles + 1);
   localparam int unsigned BoundaryCountW = $clog2(BoundaryCycles + 1);
-  localparam int unsigned SettleCountW = $clog2(SettleCycles + 1);
 
   // REGISTER FILE
   logic                         desc_open;
@@ -116,7 +114,12 @@ module avh_control
   assign desc_open = state_q == StIdle;
 
   // STATUS INPUTS
-  // Every status input is registered once and reduced in a second stage.
+  // Every idle term is registered once and ANDed in a second stage, together
+  // with a flag saying that the input was held in the sampled cycle. A quiet
+  // flag is therefore a snapshot of one cycle, two cycles old. Units own every
+  // item they hold in their idle term from the handshake that takes it, so no
+  // item can hide between two units in that snapshot, and no settle window is
+  // needed. Any new idle term must reach this stage combinationally.
   logic                mid_batch_q;
   logic                ingress_empty_q;
   logic                predicate_empty_q;
@@ -124,8 +127,11 @@ module avh_control
   logic                router_empty_q;
   logic                collector_idle_q;
   logic [Channels-1:0] chan_idle_q;
+  logic                stop_held_q;
+  logic                drain_held_q;
   logic                stop_quiet_q;
   logic                drain_quiet_q;
+  logic                holding_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,6 +143,8 @@ module avh_control
       router_empty_q    <= 1'b0;
       collector_idle_q  <= 1'b0;
       chan_idle_q       <= '0;
+      stop_held_q       <= 1'b0;
+      drain_held_q      <= 1'b0;
       stop_quiet_q      <= 1'b0;
       drain_quiet_q     <= 1'b0;
     end else begin
@@ -150,10 +158,16 @@ module avh_control
       for (int unsigned c = 0; c < Channels; c++) begin
         chan_idle_q[c] <= chan_idle[c];
       end
-      stop_quiet_q <= ingress_empty_q && predicate_empty_q && bloom_empty_q && router_empty_q
-                      && &chan_idle_q;
-      drain_quiet_q <= ingress_empty_q && predicate_empty_q && bloom_empty_q && router_empty_q
-                       && &chan_idle_q && collector_idle_q && open_batches_q == '0;
+
+      // Input held in the sampled cycle
+      stop_held_q  <= state_q == StStopping;
+      drain_held_q <= state_q == StDrain && holding_q;
+
+      stop_quiet_q <= stop_held_q && ingress_empty_q && predicate_empty_q && bloom_empty_q
+                      && router_empty_q && &chan_idle_q;
+      drain_quiet_q <= drain_held_q && ingress_empty_q && predicate_empty_q && bloom_empty_q
+                       && router_empty_q && &chan_idle_q && collector_idle_q
+                       && open_batches_q == '0;
     end
   end
 
@@ -355,12 +369,10 @@ module avh_control
   avh_state_e                      state_d;
   avh_phase_e                      phase_d;
   logic                            drain_to_probe_d;
-  logic                            holding_q;
   logic                            holding_d;
   logic       [BoundaryCountW-1:0] boundary_age_q;
-  logic       [  SettleCountW-1:0] settle_q;
-  logic                            settle_quiet;
-  logic                            settled;
+  logic                            drain_done;
+  logic                            stop_quiet_done;
   logic                            phase_start_d;
   logic                            phase_done;
   logic                            stop_done;
@@ -368,9 +380,9 @@ module avh_control
   logic                            filter_clear;
   avh_ctrl_t                       ctrl_d;
 
-  assign settle_quiet = (state_q == StDrain && holding_q && drain_quiet_q)
-                        || (state_q == StStopping && stop_quiet_q);
-  assign settled = settle_quiet && settle_q == SettleCountW'(SettleCycles - 1);
+  // The held flags tie each snapshot to the state it was taken in
+  assign drain_done      = state_q == StDrain && holding_q && drain_quiet_q;
+  assign stop_quiet_done = state_q == StStopping && stop_quiet_q;
 
   always_comb begin
     state_d          = state_q;
@@ -411,7 +423,7 @@ module avh_control
           end
         end
         StDrain: begin
-          if (settled) begin
+          if (drain_done) begin
             phase_done       = 1'b1;
             drain_to_probe_d = 1'b0;
             if (drain_to_probe_q) begin
@@ -431,7 +443,7 @@ module avh_control
           end
         end
         StStopping: begin
-          if (settled) begin
+          if (stop_quiet_done) begin
             state_d   = StStopped;
             stop_done = 1'b1;
           end
@@ -470,7 +482,6 @@ module avh_control
       drain_to_probe_q  <= 1'b0;
       holding_q         <= 1'b0;
       boundary_age_q    <= '0;
-      settle_q          <= '0;
       filter_valid_q    <= 1'b0;
       bloom_clear_start <= 1'b0;
       ctrl              <= '0;
@@ -491,14 +502,6 @@ module avh_control
         end
       end else begin
         boundary_age_q <= '0;
-      end
-
-      if (settle_quiet && state_d == state_q) begin
-        if (settle_q != SettleCountW'(SettleCycles - 1)) begin
-          settle_q <= settle_q + 1'b1;
-        end
-      end else begin
-        settle_q <= '0;
       end
 
       if (filter_clear) begin
@@ -612,8 +615,18 @@ module avh_control
       state_q
   ) == StIdle);
 
+  // The Bloom unit counts the start pulse itself as work
   a_clear_start_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) bloom_clear_start |-> bloom_empty);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bloom_clear_start |-> $past(bloom_empty) && !bloom_empty);
+
+  a_drain_done_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_done |-> $past(state_q == StDrain && holding_q, 2));
+
+  a_stop_done_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stop_quiet_done |-> $past(state_q == StStopping, 2));
 
   a_clear_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)

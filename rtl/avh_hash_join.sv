@@ -267,4 +267,139 @@ module avh_hash_join
       .records_emitted      (records_emitted)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Assertions sample rst_n in disable iff, which is not a synchronous flop use
+  /* verilator lint_off SYNCASYNCNET */
+  localparam int unsigned ChanSelW = $clog2(Channels);
+  localparam int unsigned HeldW = 16;
+
+  // Occupancy of the units ahead of the channels, in beats or entries from
+  // the handshakes, and outstanding transactions of every port
+  logic [Lanes-1:0] in_present;
+  logic             in_kept;
+  logic             ingress_move;
+  logic             predicate_move;
+  logic             bloom_move;
+  logic [HeldW-1:0] router_entries;
+  logic [HeldW-1:0] router_leaving;
+
+  always_comb begin
+    logic [Channels-1:0] chan_hit;
+
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      in_present[i] = &s_axis_tkeep[i*LaneKeepW+:LaneKeepW];
+    end
+    in_kept = s_axis_tvalid && s_axis_tready && !ctrl.discard && (|in_present || s_axis_tlast);
+    ingress_move = ingress_valid && ingress_ready;
+    predicate_move = predicate_valid && predicate_ready;
+    bloom_move = bloom_valid && bloom_ready;
+
+    // A closing beat gives every channel without a tuple one token
+    chan_hit = '0;
+    router_entries = '0;
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      if (bloom_beat.lane[i].valid) begin
+        chan_hit[bloom_beat.lane[i].hash[ChanSelW-1:0]] = 1'b1;
+        router_entries += 1'b1;
+      end
+    end
+    if (bloom_beat.last) begin
+      router_entries += HeldW'(Channels - unsigned'($countones(chan_hit)));
+    end
+    if (!bloom_move) begin
+      router_entries = '0;
+    end
+
+    router_leaving = '0;
+    for (int unsigned c = 0; c < Channels; c++) begin
+      router_leaving += HeldW'(chan_in_valid[c] && chan_in_ready[c]);
+    end
+  end
+
+  logic [HeldW-1:0] ingress_held_q;
+  logic [HeldW-1:0] predicate_held_q;
+  logic [HeldW-1:0] bloom_held_q;
+  logic [HeldW-1:0] router_held_q;
+  logic [HeldW-1:0] reads_q            [Channels];
+  logic [HeldW-1:0] writes_q           [Channels];
+  logic             ctrl_stop_q;
+  logic             ctrl_boundary_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      ingress_held_q   <= '0;
+      predicate_held_q <= '0;
+      bloom_held_q     <= '0;
+      router_held_q    <= '0;
+      ctrl_stop_q      <= 1'b0;
+      ctrl_boundary_q  <= 1'b0;
+      for (int unsigned c = 0; c < Channels; c++) begin
+        reads_q[c]  <= '0;
+        writes_q[c] <= '0;
+      end
+    end else begin
+      ingress_held_q   <= ingress_held_q + HeldW'(in_kept) - HeldW'(ingress_move);
+      predicate_held_q <= predicate_held_q + HeldW'(ingress_move) - HeldW'(predicate_move);
+      bloom_held_q     <= bloom_held_q + HeldW'(predicate_move) - HeldW'(bloom_move);
+      router_held_q    <= router_held_q + router_entries - router_leaving;
+      ctrl_stop_q      <= ctrl.stop;
+      ctrl_boundary_q  <= ctrl.boundary;
+      for (int unsigned c = 0; c < Channels; c++) begin
+        reads_q[c] <= reads_q[c] + HeldW'(m_axi_req[c].ar_valid && m_axi_rsp[c].ar_ready)
+            - HeldW'(m_axi_rsp[c].r_valid && m_axi_req[c].r_ready && m_axi_rsp[c].r.last);
+        writes_q[c] <= writes_q[c] + HeldW'(m_axi_req[c].aw_valid && m_axi_rsp[c].aw_ready)
+            - HeldW'(m_axi_rsp[c].b_valid && m_axi_req[c].b_ready);
+      end
+    end
+  end
+
+  // Completion is seen in the first cycle of the new state
+  logic stop_done;
+  logic drain_done;
+  logic ports_quiet;
+  logic chans_idle;
+
+  assign stop_done  = ctrl_stop_q && !ctrl.stop;
+  assign drain_done = ctrl_boundary_q && !ctrl.boundary && !ctrl.stop;
+
+  always_comb begin
+    ports_quiet = 1'b1;
+    chans_idle  = 1'b1;
+    for (int unsigned c = 0; c < Channels; c++) begin
+      ports_quiet &= !m_axi_req[c].ar_valid && !m_axi_req[c].aw_valid && !m_axi_req[c].w_valid
+          && reads_q[c] == '0 && writes_q[c] == '0;
+      chans_idle &= chan_idle[c];
+    end
+  end
+
+  a_ingress_empty_held :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) ingress_empty |-> ingress_held_q == '0);
+  a_predicate_empty_held :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    predicate_empty |-> predicate_held_q == '0);
+  a_bloom_empty_held :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) bloom_empty |-> bloom_held_q == '0);
+  a_router_empty_held :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) router_empty |-> router_held_q == '0);
+
+  for (genvar c = 0; c < Channels; c++) begin : g_port_assert
+    a_chan_idle_ports :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+      chan_idle[c] |-> reads_q[c] == '0 && writes_q[c] == '0);
+  end
+
+  a_stop_done_empty :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    stop_done |-> ingress_empty && predicate_empty && bloom_empty && router_empty && chans_idle
+      && ports_quiet && ingress_held_q == '0 && predicate_held_q == '0 && bloom_held_q == '0
+      && router_held_q == '0);
+  a_drain_done_empty :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    drain_done |-> ingress_empty && predicate_empty && bloom_empty && router_empty && chans_idle
+      && collector_idle && ingress_open_batches == '0 && ports_quiet && ingress_held_q == '0
+      && predicate_held_q == '0 && bloom_held_q == '0 && router_held_q == '0);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule

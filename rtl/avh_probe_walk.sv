@@ -294,7 +294,7 @@ module avh_probe_walk
     end
   end
 
-  assign busy = d_valid_q || c_valid_q || e_valid_q;
+  assign busy = d_valid_q || c_valid_q || e_valid_q || chain_valid_q;
 
   // ASSERTIONS
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use

@@ -172,7 +172,7 @@ module avh_router_fifo
   );
 
   assign out_valid = skid_valid;
-  assign empty     = (count_q == '0) && !skid_valid;
+  assign empty     = (count_q == '0) && !skid_valid && !write_valid_q;
 
   // ASSERTIONS
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use

@@ -172,7 +172,7 @@ module tb_control;
 
   // BLOOM CLEAR MODEL
   // The filter clears one word of every bank per cycle and reports done in
-  // the cycle after the last word. It is not empty while it clears.
+  // the cycle after the last word. It is not empty from the clear start.
   int unsigned clear_left = 0;
   int unsigned clear_starts = 0;
 
@@ -190,7 +190,10 @@ module tb_control;
     end
   end
 
-  assign bloom_empty_a = clear_left == 0 && !bloom_window_busy_a;
+  logic bloom_work_a;
+
+  assign bloom_work_a  = clear_left != 0 || bloom_window_busy_a;
+  assign bloom_empty_a = !bloom_work_a && !bloom_clear_start_a;
 
   // CHECKS
   string test_name = "reset";
@@ -222,7 +225,7 @@ module tb_control;
   always @(negedge clk) begin
     if (rst_n && bloom_clear_start_a) begin
       clear_starts++;
-      if (!bloom_empty_a) fail("Bloom clear started while the filter is not empty");
+      if (bloom_work_a) fail("Bloom clear started while the filter is not empty");
       if (!ctrl_a.phase_start || ctrl_a.accept) fail("Bloom clear start outside a build start");
     end
     if (rst_n && bloom_clear_start_b) fail("Bloom clear start in a build without the filter");
@@ -1028,19 +1031,18 @@ module tb_control;
                64'(StDrain));
       check_eq("open batches in STATUS", 64'(status[StatusOpenLsb+:5]), 64'(open_batches_a));
 
-      // Single quiet cycles must not complete the drain
-      for (int g = 0; g < 5; g++) begin
-        set_quiet();
-        tick($urandom_range(1, 3));
-        set_busy(kind, chan);
-        tick(4);
-      end
-      read_status(UnitA, status);
-      check_eq("drain after short quiet windows", 64'(status[2:0]), 64'(StDrain));
       if (phase_starts != starts) fail("phase_start during the drain");
 
+      // One quiet cycle is a snapshot of an empty block: the drain completes
+      // on the third edge after it, even though the unit is busy again.
       set_quiet();
-      wait_state(UnitA, to_probe ? StProbe : StIdle, 10, "drain completion");
+      tick();
+      set_busy(kind, chan);
+      tick();
+      if (!ctrl_a.boundary) fail("drain completed before the second edge after the quiet cycle");
+      tick();
+      if (ctrl_a.boundary) fail("drain not completed on the third edge after the quiet cycle");
+      set_quiet();
       tick();
       if (to_probe) begin
         if (phase_starts != starts + 1 || last_start_phase != PhaseProbe) begin
