@@ -268,10 +268,55 @@ every channel are idle, the collector is idle and no batch is open. A stop
 completes when the ingress, the predicate, the Bloom unit, the router and
 every channel are idle.
 
-Several idle signals are registered, so a tuple moving between two units can
-look idle on both sides for a few cycles. A drain or stop therefore completes
-only after eight quiet samples in a row, and every unit keeps its idle signal
-within five cycles of the work it holds.
+Each unit's idle term is a function of its own flops and covers every stage
+that can hold a tuple, a token, a request or a memory transaction. A unit
+shows an item from the clock edge of the handshake that takes it, and the
+sender stops showing it at the same edge, so an item moving between two units
+is always visible on one side. Control registers every idle term once and
+ANDs them in a second flop, together with a flag that the input was held in
+the sampled cycle (the stop state, or the drain state with the input held).
+The two quiet flags are therefore snapshots of one cycle, and one quiet
+snapshot completes the drain or stop. The state changes on the third clock
+edge after the first cycle in which every term is quiet. A new stage, for
+example a register slice on a port or stream, must be ANDed into its unit's
+idle term without a flop of its own, or the snapshot would mix two cycles.
+
+.. list-table:: Idle terms
+   :header-rows: 1
+
+   * - unit
+     - idle when
+   * - ingress
+     - no beat in the input register, hash pipeline or output queue
+       (``held_q`` counts from the accepting handshake)
+   * - predicate
+     - the output skid register is empty
+   * - Bloom unit
+     - the window is empty, no clear is running or starting
+       (``clear_start``), and every bank has an empty request queue and no
+       read or fill in its response stage
+   * - router
+     - no beat in the steer stage, and every channel queue has no entry in
+       its write stage, its rows or its skid register
+   * - channel
+     - both engines idle, the result queue and its skid register empty, no
+       ``VALID`` raised on the port and no read, write or write burst
+       outstanding
+   * - build engine
+     - no valid entry, pending tuple, apply, compare or act stage, read
+       address queued or presented, write record, owed done token, error
+       or event waiting
+   * - probe engine
+     - entry table free with no read presented, probe buffer empty, input
+       stages empty, walk stages (dispatch, compare, emit, chain decision)
+       empty, output queue empty, no owed done token, error waiting
+   * - collector
+     - pick stage, token sums, output register and skid empty, and no abort
+       marker starting
+
+A stop does not wait for the collector. Nothing can enter the block after
+the snapshot: the input is held, every outstanding transaction is counted in
+its channel, and a clear of the Bloom filter starts only from idle.
 
 The clear state lasts from ``bloom_clear_start`` to ``bloom_clear_done`` of
 the Bloom unit. A ``clear_done`` that arrives after an abort is ignored.

@@ -5,7 +5,8 @@ The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan raised the
 cases D1 to D5. A review of the RTL against the specification raised E1 to
-E4, and the reset bench from unknown state found E5. Each row gives the case, its severity, what the design does
+E4, and the reset bench from unknown state found E5. E6 came from a reading
+of the drain and stop completion. Each row gives the case, its severity, what the design does
 about it and the test or run that covers it. Test names are those of
 ``dv/tests/regress.list``, and every one of them passes in ``make test``.
 
@@ -177,3 +178,18 @@ about it and the test or run that covers it. Test names are those of
      - medium
      - The port mux holds both low until one cycle after the release.
      - ``tb_gate_xstart``
+   * - E6
+     - A drain or stop completed after eight quiet samples in a row of the
+       registered idle signals. A unit that showed work more than five cycles
+       after taking it, or a later pipeline stage left out of an idle term,
+       would let a drain end with build writes in flight or a port change
+       owner with a transaction outstanding, and no test would fail. The Bloom
+       clear start, the router's queue write stage and the walk's chain stage
+       were outside their units' idle terms.
+     - high
+     - Each idle term covers every stage of its unit from the accepting
+       handshake. Control samples all of them through two flops together
+       with a flag that the input was held in the sampled cycle, and completes
+       on one such snapshot. The settle counter is removed.
+     - ``drain/control.sby prove``, ``router/router.sby prove``, the
+       completion assertions of the top in every top-level test, ``tb_control``

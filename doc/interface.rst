@@ -673,7 +673,8 @@ beats until the beat with ``tlast`` has been accepted, or stops at once when no
 batch is partly accepted. It then holds the input and waits until every
 accepted tuple has been processed, no memory transaction is outstanding and
 every end marker has been taken. ``phase_done`` is then set and the state
-becomes probe or idle. A drain into the probe phase with ``bloom_en`` set sets
+becomes probe or idle, three cycles after the last of these conditions is
+met. A drain into the probe phase with ``bloom_en`` set sets
 ``filter_valid``.
 
 .. list-table:: ``CONFIG_ERR`` causes
@@ -761,7 +762,8 @@ no end marker.
 
 The stop completes when no memory transaction is outstanding on any port, no
 ``VALID`` is raised on any port and every engine is empty. It does not wait for
-the result stream. The state becomes stopped and ``stop_done`` is set.
+the result stream. The state becomes stopped and ``stop_done`` is set, three
+cycles after the last of these conditions is met.
 
 In the stopped state the input is accepted and discarded, so that beats of the
 stopped job cannot enter the next one. Discarded beats are not checked. They

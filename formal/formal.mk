@@ -7,6 +7,10 @@ FORMAL_TIMEOUT ?= 900
 
 FORMAL_RUNS := \
   router.router.prove \
+  drain.control.prove \
+  drain.control.cover \
+  drain.ingress.prove \
+  drain.predicate.prove \
   build.build.prove \
   build.build.cover \
   build.writes.prove \

@@ -114,12 +114,11 @@ module avh_control
   assign desc_open = state_q == StIdle;
 
   // STATUS INPUTS
-  // Every idle term is registered once and ANDed in a second stage, together
-  // with a flag saying that the input was held in the sampled cycle. A quiet
-  // flag is therefore a snapshot of one cycle, two cycles old. Units own every
-  // item they hold in their idle term from the handshake that takes it, so no
-  // item can hide between two units in that snapshot, and no settle window is
-  // needed. Any new idle term must reach this stage combinationally.
+  // Every idle term is registered once and ANDed in a second stage with a flag
+  // that the input was held in the sampled cycle, so each quiet flag is a
+  // snapshot of one cycle. A unit shows an item from the edge of the handshake
+  // that takes it, so no item can hide between two units. A new idle term must
+  // arrive here without a flop of its own.
   logic                mid_batch_q;
   logic                ingress_empty_q;
   logic                predicate_empty_q;
@@ -371,8 +370,8 @@ module avh_control
   logic                            drain_to_probe_d;
   logic                            holding_d;
   logic       [BoundaryCountW-1:0] boundary_age_q;
-  logic                            drain_done;
-  logic                            stop_quiet_done;
+  logic                            drain_complete;
+  logic                            stop_complete;
   logic                            phase_start_d;
   logic                            phase_done;
   logic                            stop_done;
@@ -381,8 +380,8 @@ module avh_control
   avh_ctrl_t                       ctrl_d;
 
   // The held flags tie each snapshot to the state it was taken in
-  assign drain_done      = state_q == StDrain && holding_q && drain_quiet_q;
-  assign stop_quiet_done = state_q == StStopping && stop_quiet_q;
+  assign drain_complete = state_q == StDrain && holding_q && drain_quiet_q;
+  assign stop_complete = state_q == StStopping && stop_quiet_q;
 
   always_comb begin
     state_d          = state_q;
@@ -423,7 +422,7 @@ module avh_control
           end
         end
         StDrain: begin
-          if (drain_done) begin
+          if (drain_complete) begin
             phase_done       = 1'b1;
             drain_to_probe_d = 1'b0;
             if (drain_to_probe_q) begin
@@ -443,7 +442,7 @@ module avh_control
           end
         end
         StStopping: begin
-          if (stop_quiet_done) begin
+          if (stop_complete) begin
             state_d   = StStopped;
             stop_done = 1'b1;
           end
@@ -620,13 +619,13 @@ module avh_control
   assert property (@(posedge clk) disable iff (!rst_n)
     bloom_clear_start |-> $past(bloom_empty) && !bloom_empty);
 
-  a_drain_done_snapshot :
+  a_drain_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    drain_done |-> $past(state_q == StDrain && holding_q, 2));
+    drain_complete |-> $past(state_q == StDrain && holding_q, 2));
 
-  a_stop_done_snapshot :
+  a_stop_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stop_quiet_done |-> $past(state_q == StStopping, 2));
+    stop_complete |-> $past(state_q == StStopping, 2));
 
   a_clear_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)

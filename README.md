@@ -101,7 +101,8 @@ channels): never two entries for one bucket (build) and never two open entries
 for one bucket (probe), every response ID belonging to exactly one entry with
 that transaction outstanding, the build write records, router conservation and
 order, and every probe read completing within 40 cycles for a memory latency
-of at most 4 are proved unbounded. The write-record count is bounded at depth
+of at most 4 are proved unbounded, as is the completion of a drain or stop on
+one quiet snapshot of the idle terms. The write-record count is bounded at depth
 10, and the freeing bound of 340 cycles is derived from two proved bounds, as
 `formal/README.rst` states.
 
@@ -170,10 +171,12 @@ and `READY` low in reset.
   unit tests, because a reset that is already low at time zero is applied by
   the simulator only at the first clock edge, where their in-reset assertions
   sample. `tb_gate_xstart` starts the whole block from unknown values.
-- A drain or stop completes after eight quiet samples of the registered idle
-  signals in a row. This relies on every unit showing work within five cycles
-  of taking it. A reading of every hand-off found a longest gap of one cycle
-  (the Bloom clear start), but this is not proved.
+- A drain or stop completes on one snapshot of the idle terms of every unit,
+  taken while the input is held. Control's side and the idle terms of the
+  ingress, the predicate and the router are proved (`formal/README.rst`).
+  That the idle terms of the Bloom unit, the channels and the collector cover
+  every stage rests on reading the RTL and on the completion assertions of
+  the top, which run in every top-level test.
 - In an anti join with the Bloom filter on, walk records get at least one
   output slot in three while filter-absent records wait. The specification
   gives no latency bound. With `bloom_anti_flood` at `+FLOOD=16384` (one
