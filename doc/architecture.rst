@@ -268,7 +268,7 @@ every channel are idle, the collector is idle and no batch is open. A stop
 completes when the ingress, the predicate, the Bloom unit, the router and
 every channel are idle.
 
-Each unit's idle term is a function of its own flops and covers every stage
+Each unit's idle term is a function of flops alone and covers every stage
 that can hold a tuple, a token, a request or a memory transaction. A unit
 shows an item from the clock edge of the handshake that takes it, and the
 sender stops showing it at the same edge, so an item moving between two units
