@@ -368,8 +368,10 @@ taken to the last end marker of the phase. The performance tests print
 targets of the requirements (build 2.0, uniform probe 3.2, Zipf probe 1.5).
 ``perf_bloom`` prints ``PERF perf_bloom <value> reads/probe target <= 0.15
 MET|MISSED``, from the difference of ``BUCKET_READS`` across the probe phase
-(the counters run on through the ``probe`` command). A missed target does not
-fail the test, and the results are still checked against the model.
+(the counters run on through the ``probe`` command). A missed target fails
+the test with an error that gives the figure and the target, after the
+results have been checked against the model. ``perf_probe_b256`` and
+``perf_probe_bloom`` have no target and only print their figure.
 
 The Bloom and predicate tests read ``CAPABILITY`` first. In a build without
 the unit they print ``SKIP <name>`` with the register value and pass, so the

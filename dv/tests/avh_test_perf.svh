@@ -34,6 +34,7 @@ class avh_test_perf extends avh_test_base;
 
   function void report_reads(real value);
     $display("PERF %s %0.4f reads/probe target <= %0.2f %s", name, value, target, value <= target ? "MET" : "MISSED");
+    if (value > target) tb_error($sformatf("%s: %0.4f bucket reads per probe tuple, target <= %0.2f", name, value, target));
   endfunction
 
   // Random keys that are not build keys, the rest drawn from the pool
@@ -53,9 +54,10 @@ class avh_test_perf extends avh_test_base;
   endfunction
 
   function void report(real value);
-    if (target > 0.0)
+    if (target > 0.0) begin
       $display("PERF %s %0.3f tuples/cycle target >= %0.1f %s", name, value, target, value >= target ? "MET" : "MISSED");
-    else
+      if (value < target) tb_error($sformatf("%s: %0.3f tuples/cycle, target >= %0.1f", name, value, target));
+    end else
       $display("PERF %s %0.3f tuples/cycle no target", name, value);
   endfunction
 
