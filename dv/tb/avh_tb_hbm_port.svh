@@ -36,6 +36,7 @@ class avh_tb_hbm_port;
   } error_sent_t;
 
   int unsigned              port;
+  bit                       hold_r;  // no read beat presented, so that reads can be released together
   virtual avh_tb_axi_if     vif;
   avh_tb_memory             mem;
   avh_tb_mem_knobs          knobs;
@@ -310,7 +311,7 @@ class avh_tb_hbm_port;
     if (!(rsp.r_valid && !req.r_ready)) begin
       next.r_valid = 1'b0;
       pick = -1;
-      if (rd_total != 0 && tb_chance(knobs.r_valid_pct)) begin
+      if (rd_total != 0 && !hold_r && tb_chance(knobs.r_valid_pct)) begin
         if (!knobs.interleave && r_open_id >= 0) begin
           pick = r_open_id;
         end else begin
