@@ -14,7 +14,9 @@ Testbench
 ``dv/tb/tb_top.sv`` instantiates ``avh_hash_join`` with the default
 configuration, or with the reduced one when ``AVH_REDUCED`` is defined. It
 drives the clock and the asynchronous reset, counts cycles, runs a watchdog and
-watches ``irq``. The test is chosen with ``+TEST=<name>`` and the seed is the
+watches ``irq``. ``rst_n`` starts high and falls before the first clock edge,
+so that the block is reset by an edge and the first clock edge already finds
+it in reset. The test is chosen with ``+TEST=<name>`` and the seed is the
 simulator's own. Every test ends with ``PASS <name>``. On a mismatch the
 testbench reports the test, the seed, the stimulus and the expected and seen
 values, and the run fails.
@@ -332,6 +334,29 @@ table.
        batch's marker must come within a bound set by the chain, not by the
        absent batch
      - E4
+   * - ``probe_err_count``
+     - 12 rounds, each a fresh build. Every chain of one to four channels
+       fails with SLVERR or DECERR, on its home bucket, or in every other
+       round on the first overflow bucket of about half of the chains. The
+       memory model holds the error responses until no more reads come and
+       then releases them together, with read beats interleaved or not.
+       ``ERR_INFO`` must name one of the failed reads, and ``ERR_COUNT``
+       must equal the failed reads less one
+     -
+   * - ``stop_offsets``
+     - a table of 8 buckets per channel with chains, memory latency fixed
+       at 4 cycles, source and sink at full rate. A probe of three batches
+       is aborted with the command write presented 0 to 79 cycles after the
+       last beat was taken, one ``start_probe`` per offset, in every join
+       type. After each stop: the end markers taken, ``ACCEPTED``,
+       ``BUCKET_READS``, ``CHAIN_HOPS`` and ``EMITTED`` exact, ``PROBES``
+       and ``MATCHES`` between the markers taken and the whole job, zero
+       error counters, ``BATCHES`` equal to the markers taken with or
+       without the abort marker, the table unchanged, and no ``VALID`` on
+       any port from the stop until the next start. Then a fresh build per
+       offset whose ``probe`` command comes 0 to 79 cycles after its last
+       beat, followed by a probe checked in full
+     -
    * - ``tb_gate_xstart``
      - the block at the layout size from unknown state (four-state, the RAM
        contents included): every control output known in and after reset,
@@ -533,6 +558,15 @@ record decided by an earlier pass's flag were each seen.
 Running
 -------
 
+Runs with a ``randinit=`` field start the listed modules from register
+values drawn from the seed instead of unknown values. At the top level the
+datapath units pass this way. Control and the predicate do not
+(``smoke_randinit_control`` is listed as a known failure): the units are
+reset through the synchronized reset, which gives a unit drawn in two states
+no falling edge, so the simulator resets it only at the first clock edge,
+where its in-reset assertions and the port checks sample the drawn state.
+Control and the predicate start from random state in their unit tests.
+
 ``make test`` runs the list on both builds. One test runs with the file list
 ``dv/tb/tb.f`` (paths relative to the list, so it is read with ``-F``), top
 ``tb_top``, ``+TEST=<name>`` and ``-DAVH_REDUCED`` for the reduced build.
@@ -557,9 +591,11 @@ reading:
   its batch by at most the tuples of the batch on a bucket whose read got
   an error response, because those are dropped. Probe markers must be
   exact.
-- ``ERR_COUNT`` is only required to stay below the number of error
-  responses sent, since responses that arrive after the stop are discarded
-  and the specification does not say whether they are counted.
+- A stop completes only when no transaction is outstanding, so every error
+  response arrives before it and is counted. With read errors alone,
+  ``ERR_COUNT`` is therefore the number of error responses sent less one,
+  which ``probe_err_count`` checks exactly. The other error tests only
+  require it to stay below that number.
 - A semi or anti probe whose chain read fails gives no record.
 - ``BUCKET_READS`` counts read transactions on the ports, and the model does
   not predict it, because probes that meet on one bucket may share a read.

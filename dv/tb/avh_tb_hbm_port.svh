@@ -36,7 +36,8 @@ class avh_tb_hbm_port;
   } error_sent_t;
 
   int unsigned              port;
-  bit                       hold_r;  // no read beat presented, so that reads can be released together
+  bit                       hold_r;       // no read beat presented, so that reads can be released together
+  bit                       hold_r_errors;  // the same for reads that will answer with an error
   virtual avh_tb_axi_if     vif;
   avh_tb_memory             mem;
   avh_tb_mem_knobs          knobs;
@@ -317,7 +318,8 @@ class avh_tb_hbm_port;
         end else begin
           count = 0;
           for (int id = 0; id < 64; id++) begin
-            if (rd_q[id].size() != 0 && rd_q[id][0].ready_at <= tb_cycle) begin
+            if (rd_q[id].size() != 0 && rd_q[id][0].ready_at <= tb_cycle &&
+                !(hold_r_errors && rd_q[id][0].beat == 0 && rd_q[id][0].resp != TbRespOkay)) begin
               count++;
               if ($urandom_range(count - 1, 0) == 0) pick = id;
             end

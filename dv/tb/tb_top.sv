@@ -94,13 +94,14 @@ module tb_top;
   end
 
   // IRQ MONITOR
+  bit reset_applied;
   longint unsigned irq_rises;
   always @(posedge clk) begin
-    if (rst_n && $isunknown(ctrl_if.irq)) tb_error("irq unknown");
-    // From the second edge on: with no reset edge at time zero, a simulator
-    // applies the asynchronous reset only at the first clock edge
-    if (!rst_n && $past(!rst_n) && ctrl_if.irq === 1'b1) tb_error("irq high in reset");
-    if (rst_n && ctrl_if.irq === 1'b1 && $past(ctrl_if.irq) !== 1'b1) irq_rises++;
+    if (reset_applied) begin
+      if (rst_n && $isunknown(ctrl_if.irq)) tb_error("irq unknown");
+      if (!rst_n && ctrl_if.irq === 1'b1) tb_error("irq high in reset");
+      if (rst_n && ctrl_if.irq === 1'b1 && $past(ctrl_if.irq) !== 1'b1) irq_rises++;
+    end
   end
 
   // WATCHDOG
@@ -119,16 +120,19 @@ module tb_top;
     string        name;
     longint unsigned limit;
 
-    ctrl_if.rst_n = 1'b0;
+    ctrl_if.rst_n = 1'b1;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if (!$value$plusargs("SEED=%s", tb_seed_text)) tb_seed_text = "(simulator seed)";
     tb_test_name = name;
-    // A falling reset edge before the first clock edge resets the design from
-    // any start state, as the asynchronous reset does in silicon
-    #1;
-    ctrl_if.rst_n = 1'b1;
-    #1;
+
+    // Reset starts high and falls before the first clock edge, so that its
+    // edge clears every unit from its start state and the first edge already
+    // samples the in-reset assertions. A reset low from time zero would be
+    // applied only at the first clock edge, and one still high at that edge
+    // lets the invariant assertions sample the start state.
+    #(HalfPeriod / 2);
     ctrl_if.rst_n = 1'b0;
+    reset_applied = 1'b1;
     env = new(Channels, Cfg.bloom, Cfg.predicate, ctrl_if, in_if, out_if, lite_if, axi_vifs);
     test = avh_create_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);

@@ -38,6 +38,8 @@ package avh_tests_pkg;
   `include "avh_test_review_absent_starve.svh"
   `include "avh_test_review_stale_close.svh"
   `include "avh_test_review_double_abort.svh"
+  `include "avh_test_probe_err_count.svh"
+  `include "avh_test_stop_offsets.svh"
 
   function automatic avh_test_base avh_create_test(string name, avh_tb_env env);
     avh_test_smoke         smoke;
@@ -73,6 +75,8 @@ package avh_tests_pkg;
     avh_test_review_absent_starve review_absent_starve;
     avh_test_review_stale_close review_stale_close;
     avh_test_review_double_abort review_double_abort;
+    avh_test_probe_err_count probe_err_count;
+    avh_test_stop_offsets stop_offsets;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -197,6 +201,14 @@ package avh_tests_pkg;
       "review_double_abort": begin
         review_double_abort = new(env);
         return review_double_abort;
+      end
+      "probe_err_count": begin
+        probe_err_count = new(env);
+        return probe_err_count;
+      end
+      "stop_offsets": begin
+        stop_offsets = new(env);
+        return stop_offsets;
       end
       "stress_random": begin
         stress_random = new(env);
