@@ -341,7 +341,12 @@ table.
        memory model holds the error responses until no more reads come and
        then releases them together, with read beats interleaved or not.
        ``ERR_INFO`` must name one of the failed reads, and ``ERR_COUNT``
-       must equal the failed reads less one
+       must equal the failed reads less one. Then 16 rounds with a looped
+       chain in one channel and the other home buckets of that channel
+       failing, their error responses released around the last overflow
+       bucket the chain may read. ``ERR_COUNT`` must equal the failed reads,
+       less one unless the chain error came first, or the failed reads when
+       the chain error was raised before the stop took effect
      -
    * - ``stop_offsets``
      - a table of 8 buckets per channel with chains, memory latency fixed

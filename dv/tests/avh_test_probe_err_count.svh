@@ -1,6 +1,7 @@
 // Probe reads of one or more channels failing together, with ERR_COUNT checked exactly
 class avh_test_probe_err_count extends avh_test_base;
   int unsigned rounds = 12;
+  int unsigned loops = 16;
 
   function new(avh_tb_env env);
     super.new(env, "probe_err_count");
@@ -133,8 +134,96 @@ class avh_test_probe_err_count extends avh_test_base;
     env.resume_after_stop();
   endtask
 
+  // A looped chain raises the chain error while held read errors of the
+  // same channel are released around its last hop. The chain error counts
+  // when it is raised before the stop takes effect, so ERR_COUNT is the
+  // failed reads less one, or one more when the chain error was raised.
+  task loop_round(int unsigned round);
+    avh_tb_job       job;
+    bit [63:0]       keys[$];
+    bit [63:0]       probe_keys[$];
+    bit [63:0]       looped;
+    tb_tuple_t       tuples[$];
+    tb_tuple_t       filler[$];
+    int unsigned     channel;
+    int unsigned     buckets;
+    int unsigned     ovf_buckets;
+    int unsigned     release_hop;
+    longint unsigned hops_before;
+    tb_addr_t        home;
+    tb_addr_t        loop_addr;
+    tb_addr_t        err_addr;
+    bit [511:0]      line;
+    bit [31:0]       info;
+    bit [31:0]       count;
+    bit              got_error;
+    int unsigned     sent;
+    int unsigned     low;
+
+    env.knobs.lat_min = $urandom_range(8, 2);
+    env.knobs.lat_max = env.knobs.lat_min + $urandom_range(4, 0);
+    env.knobs.set_ready();
+    env.knobs.interleave = round[0];
+    ovf_buckets = $urandom_range(6, 2);
+    job = small_job(TbJoinInner, 4, ovf_buckets);
+    buckets = 1 << job.log2_buckets;
+    channel = $urandom_range(env.channels - 1, 0);
+    env.unique_keys(100, keys);
+    for (int b = 0; b < buckets; b++) keys.push_back(bucket_key(channel, b, job.log2_buckets));
+    build_tuples(keys, tuples);
+    env.start_build(job);
+    send_build_batches(tuples, 64);
+    env.finish();
+
+    // Bucket 0 loops through the last overflow bucket, the others fail
+    looped = keys[100];
+    home = job.home_addr(looped, env.channels);
+    loop_addr = job.ovf_limit[channel] - TbBucketBytes;
+    line = env.mem.read_line(home);
+    line[18] = 1'b1;
+    line[65:32] = loop_addr;
+    env.mem.write_line(home, line, '1);
+    for (int j = 0; j < 3; j++) filler.push_back('{payload: tb_rand64(), key: tb_rand64()});
+    env.mem.write_line(loop_addr, tb_bucket_make(job.epoch, 3, 1'b1, loop_addr, filler), '1);
+    env.mem.clear_errors();
+    for (int b = 1; b < buckets; b++)
+      env.mem.inject_read_error(job.table_base[channel] + tb_addr_t'(b) * TbBucketBytes,
+                                tb_chance(70) ? TbRespSlvErr : TbRespDecErr);
+    env.ports[channel].hold_r_errors = 1;
+
+    env.start_probe(TbJoinInner);
+    env.scoreboard.stop_expected = 1;
+    hops_before = env.ports[channel].rlast_ovf_count;
+    probe_keys.push_back(looped);
+    for (int b = 1; b < buckets; b++) probe_keys.push_back(keys[100 + b]);
+    env.send_probe_keys(probe_keys);
+    release_hop = ovf_buckets - $urandom_range(ovf_buckets > 1 ? 1 : 0, 0);
+    while (env.ports[channel].rlast_ovf_count - hops_before < release_hop - 1 && env.ctrl.irq !== 1'b1) env.cycles(1);
+    env.cycles($urandom_range(2 * env.knobs.lat_max + 6, 0));
+    env.ports[channel].hold_r_errors = 0;
+
+    env.wait_stop_done(got_error);
+    if (!got_error) tb_error("stop without the error interrupt");
+    env.check_stop_complete();
+    env.reg_read(TbRegErrInfo, info);
+    env.reg_read(TbRegErrCount, count);
+    sent = env.errors_since_mark();
+    low = (info[3:0] == TbErrChain) ? sent : sent - 1;
+    tb_info($sformatf("loop round %0d: channel %0d, %0d overflow buckets, release after hop %0d, ERR_INFO %h ERR_COUNT %0d, %0d failed reads",
+                      round, channel, ovf_buckets, release_hop - 1, info, count, sent));
+    if (!info[31] || info[17:16] != TbPhaseProbe || info[11:8] != channel ||
+        !(info[3:0] inside {TbErrChain, TbErrReadSlv, TbErrReadDec}))
+      tb_error($sformatf("loop round %0d: ERR_INFO %h, expected a probe error of channel %0d", round, info, channel));
+    if (count < low || count > sent)
+      tb_error($sformatf("loop round %0d: ERR_COUNT %0d, expected %0d to %0d (%0d failed reads and the chain error)",
+                         round, count, low, sent, sent));
+    env.mem.clear_errors();
+    env.resume_after_stop();
+  endtask
+
   virtual task run();
     env.init();
     for (int r = 0; r < rounds; r++) run_round(r);
+    for (int r = 0; r < loops; r++) loop_round(r);
   endtask
 endclass
