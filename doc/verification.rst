@@ -344,9 +344,10 @@ table.
        must equal the failed reads less one. Then 16 rounds with a looped
        chain in one channel and the other home buckets of that channel
        failing, their error responses released around the last overflow
-       bucket the chain may read. ``ERR_COUNT`` must equal the failed reads,
-       less one unless the chain error came first, or the failed reads when
-       the chain error was raised before the stop took effect
+       bucket the chain may read. ``ERR_COUNT`` must equal the failed reads
+       when the chain error came first. Otherwise it is the failed reads
+       less one, or the failed reads if the chain error was also raised
+       before the stop took effect
      -
    * - ``stop_offsets``
      - a table of 8 buckets per channel with chains, memory latency fixed
