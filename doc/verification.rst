@@ -32,7 +32,9 @@ The classes in ``avh_tb_pkg`` are:
   the burst's W data. AR, AW, W readiness and R, B validity are random or
   always on, and ARREADY, AWREADY and WREADY can each be held low. SLVERR or DECERR can be
   injected on chosen lines for reads or writes, and every error response
-  sent is logged with its address and port. Each port takes addresses only
+  sent is logged with its address and port. Read responses of a port, or
+  only its failing or only its good reads, can be held and released
+  together or from a chosen cycle. Each port takes addresses only
   in its own channel's table and overflow region. A line never written reads as
   random data, so each test zeroes the home regions through a backdoor as the
   specification requires software to.
@@ -341,10 +343,11 @@ table.
        memory model holds the error responses until no more reads come and
        then releases them together, with read beats interleaved or not.
        ``ERR_INFO`` must name one of the failed reads, and ``ERR_COUNT``
-       must equal the failed reads less one. Then 16 rounds with a looped
+       must equal the failed reads less one. Then 25 rounds with a looped
        chain in one channel and the other home buckets of that channel
-       failing, their error responses released around the last overflow
-       bucket the chain may read. ``ERR_COUNT`` must equal the failed reads
+       failing. In 8 the error responses are released around the last
+       overflow read the chain may take, and in 17 that read and the error
+       responses are released -8 to +8 cycles apart. ``ERR_COUNT`` must equal the failed reads
        when the chain error came first. Otherwise it is the failed reads
        less one, or the failed reads if the chain error was also raised
        before the stop took effect
@@ -361,7 +364,8 @@ table.
        without the abort marker, the table unchanged, and no ``VALID`` on
        any port from the stop until the next start. Then a fresh build per
        offset whose ``probe`` command comes 0 to 79 cycles after its last
-       beat, followed by a probe checked in full
+       beat, followed by a probe whose ``finish`` comes at the same offset,
+       both phases checked in full
      -
    * - ``tb_gate_xstart``
      - the block at the layout size from unknown state (four-state, the RAM

@@ -38,6 +38,8 @@ class avh_tb_hbm_port;
   int unsigned              port;
   bit                       hold_r;       // no read beat presented, so that reads can be released together
   bit                       hold_r_errors;  // the same for reads that will answer with an error
+  longint unsigned          ok_release_at;  // first cycle a read answering OKAY may start
+  longint unsigned          err_release_at; // first cycle a read answering with an error may start
   virtual avh_tb_axi_if     vif;
   avh_tb_memory             mem;
   avh_tb_mem_knobs          knobs;
@@ -293,6 +295,11 @@ class avh_tb_hbm_port;
     errors_sent.push_back(e);
   endfunction
 
+  function bit held(bit [1:0] resp);
+    if (resp == TbRespOkay) return tb_cycle < ok_release_at;
+    return hold_r_errors || tb_cycle < err_release_at;
+  endfunction
+
   // Any VALID raised this cycle
   function bit valid_raised();
     return vif.req.ar_valid === 1'b1 || vif.req.aw_valid === 1'b1 || vif.req.w_valid === 1'b1;
@@ -319,7 +326,7 @@ class avh_tb_hbm_port;
           count = 0;
           for (int id = 0; id < 64; id++) begin
             if (rd_q[id].size() != 0 && rd_q[id][0].ready_at <= tb_cycle &&
-                !(hold_r_errors && rd_q[id][0].beat == 0 && rd_q[id][0].resp != TbRespOkay)) begin
+                (rd_q[id][0].beat != 0 || !held(rd_q[id][0].resp))) begin
               count++;
               if ($urandom_range(count - 1, 0) == 0) pick = id;
             end

@@ -1,11 +1,14 @@
-// Probe reads of one or more channels failing together, with ERR_COUNT checked exactly
+// Probe reads of one or more channels failing together, and around a chain error, with ERR_COUNT checked
 class avh_test_probe_err_count extends avh_test_base;
   int unsigned rounds = 12;
-  int unsigned loops = 16;
+  int unsigned loops = 8;
+  localparam int MaxGap = 8;
 
   function new(avh_tb_env env);
     super.new(env, "probe_err_count");
     watchdog = 1_500_000;
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    void'($value$plusargs("LOOPS=%d", loops));
   endfunction
 
   function bit [63:0] bucket_key(int unsigned channel, int unsigned index, int unsigned log2_buckets);
@@ -138,7 +141,9 @@ class avh_test_probe_err_count extends avh_test_base;
   // same channel are released around its last hop. The chain error counts
   // when it is raised before the stop takes effect, so ERR_COUNT is the
   // failed reads less one, or one more when the chain error was raised.
-  task loop_round(int unsigned round);
+  // With timed set, the last overflow read of the loop and the failed reads
+  // are released gap cycles apart instead (negative: the failed reads first).
+  task loop_round(int unsigned round, bit timed = 0, int gap = 0);
     avh_tb_job       job;
     bit [63:0]       keys[$];
     bit [63:0]       probe_keys[$];
@@ -150,6 +155,9 @@ class avh_test_probe_err_count extends avh_test_base;
     int unsigned     ovf_buckets;
     int unsigned     release_hop;
     longint unsigned hops_before;
+    longint unsigned hop_reads_before;
+    int unsigned     ok_lag;
+    int unsigned     err_lag;
     tb_addr_t        home;
     tb_addr_t        loop_addr;
     tb_addr_t        err_addr;
@@ -163,7 +171,7 @@ class avh_test_probe_err_count extends avh_test_base;
     env.knobs.lat_min = $urandom_range(8, 2);
     env.knobs.lat_max = env.knobs.lat_min + $urandom_range(4, 0);
     env.knobs.set_ready();
-    env.knobs.interleave = round[0];
+    env.knobs.interleave = timed ? 1'b0 : round[0];
     ovf_buckets = $urandom_range(6, 2);
     job = small_job(TbJoinInner, 4, ovf_buckets);
     buckets = 1 << job.log2_buckets;
@@ -189,18 +197,35 @@ class avh_test_probe_err_count extends avh_test_base;
     for (int b = 1; b < buckets; b++)
       env.mem.inject_read_error(job.table_base[channel] + tb_addr_t'(b) * TbBucketBytes,
                                 tb_chance(70) ? TbRespSlvErr : TbRespDecErr);
-    env.ports[channel].hold_r_errors = 1;
+    if (timed) env.ports[channel].err_release_at = '1;
+    else env.ports[channel].hold_r_errors = 1;
 
     env.start_probe(TbJoinInner);
     env.scoreboard.stop_expected = 1;
     hops_before = env.ports[channel].rlast_ovf_count;
+    hop_reads_before = env.ports[channel].ar_ovf_count;
     probe_keys.push_back(looped);
     for (int b = 1; b < buckets; b++) probe_keys.push_back(keys[100 + b]);
     env.send_probe_keys(probe_keys);
-    release_hop = ovf_buckets - $urandom_range(ovf_buckets > 1 ? 1 : 0, 0);
-    while (env.ports[channel].rlast_ovf_count - hops_before < release_hop - 1 && env.ctrl.irq !== 1'b1) env.cycles(1);
-    env.cycles($urandom_range(2 * env.knobs.lat_max + 6, 0));
-    env.ports[channel].hold_r_errors = 0;
+    if (timed) begin
+      // The last overflow read the chain may take is held from its AR on
+      release_hop = ovf_buckets;
+      while (env.ports[channel].ar_ovf_count - hop_reads_before < ovf_buckets && env.ctrl.irq !== 1'b1)
+        @(negedge env.ctrl.clk);
+      env.ports[channel].ok_release_at = '1;
+      env.cycles(env.knobs.lat_max + 2);
+      @(negedge env.ctrl.clk);
+      ok_lag = (gap < 0) ? -gap : 0;
+      err_lag = (gap > 0) ? gap : 0;
+      env.ports[channel].ok_release_at = tb_cycle + 1 + ok_lag;
+      env.ports[channel].err_release_at = tb_cycle + 1 + err_lag;
+    end else begin
+      release_hop = ovf_buckets - $urandom_range(ovf_buckets > 1 ? 1 : 0, 0);
+      while (env.ports[channel].rlast_ovf_count - hops_before < release_hop - 1 && env.ctrl.irq !== 1'b1)
+        env.cycles(1);
+      env.cycles($urandom_range(2 * env.knobs.lat_max + 6, 0));
+      env.ports[channel].hold_r_errors = 0;
+    end
 
     env.wait_stop_done(got_error);
     if (!got_error) tb_error("stop without the error interrupt");
@@ -209,14 +234,16 @@ class avh_test_probe_err_count extends avh_test_base;
     env.reg_read(TbRegErrCount, count);
     sent = env.errors_since_mark();
     low = (info[3:0] == TbErrChain) ? sent : sent - 1;
-    tb_info($sformatf("loop round %0d: channel %0d, %0d overflow buckets, release after hop %0d, ERR_INFO %h ERR_COUNT %0d, %0d failed reads",
-                      round, channel, ovf_buckets, release_hop - 1, info, count, sent));
+    tb_info($sformatf("loop round %0d: channel %0d, %0d overflow buckets, release after hop %0d, gap %0d, ERR_INFO %h ERR_COUNT %0d, %0d failed reads",
+                      round, channel, ovf_buckets, release_hop - 1, timed ? gap : 0, info, count, sent));
     if (!info[31] || info[17:16] != TbPhaseProbe || info[11:8] != channel ||
         !(info[3:0] inside {TbErrChain, TbErrReadSlv, TbErrReadDec}))
       tb_error($sformatf("loop round %0d: ERR_INFO %h, expected a probe error of channel %0d", round, info, channel));
     if (count < low || count > sent)
       tb_error($sformatf("loop round %0d: ERR_COUNT %0d, expected %0d to %0d (%0d failed reads and the chain error)",
                          round, count, low, sent, sent));
+    env.ports[channel].ok_release_at = 0;
+    env.ports[channel].err_release_at = 0;
     env.mem.clear_errors();
     env.resume_after_stop();
   endtask
@@ -225,5 +252,6 @@ class avh_test_probe_err_count extends avh_test_base;
     env.init();
     for (int r = 0; r < rounds; r++) run_round(r);
     for (int r = 0; r < loops; r++) loop_round(r);
+    for (int gap = -MaxGap; gap <= MaxGap; gap++) loop_round(loops + gap + MaxGap, 1, gap);
   endtask
 endclass

@@ -116,8 +116,16 @@ class avh_test_stop_offsets extends avh_test_base;
     env.begin_phase(TbPhaseProbe);
     mixed_probe_keys(pool, 40, 70, probe_keys);
     send_probe_batches(probe_keys, 20);
-    env.finish();
-    env.check_counters($sformatf("probe after a drain at offset %0d", seen));
+
+    // The probe drains into idle from the same offset
+    command_at(TbCmdFinish, offset, seen);
+    env.read_state(state);
+    if (state != TbStDrain && state != TbStIdle)
+      tb_error($sformatf("STATUS.state %0d after finish at offset %0d", state, seen));
+    env.wait_phase_done();
+    env.expect_state(TbStIdle, $sformatf("after finish at offset %0d", seen));
+    env.end_phase();
+    env.check_counters($sformatf("probe drained at offset %0d", seen));
   endtask
 
   virtual task run();
