@@ -347,8 +347,8 @@ table.
        chain in one channel and the other home buckets of that channel
        failing. In 8 the error responses are released around the last
        overflow read the chain may take, and in 17 that read and the error
-       responses are released -8 to +8 cycles apart. ``ERR_COUNT`` must equal the failed reads
-       when the chain error came first. Otherwise it is the failed reads
+       responses are released -8 to +8 cycles apart. ``ERR_COUNT`` must
+       equal the failed reads when the chain error came first. Otherwise it is the failed reads
        less one, or the failed reads if the chain error was also raised
        before the stop took effect
      -
@@ -605,7 +605,10 @@ reading:
   response arrives before it and is counted. With read errors alone,
   ``ERR_COUNT`` is therefore the number of error responses sent less one,
   which ``probe_err_count`` checks exactly. The other error tests only
-  require it to stay below that number.
+  require it to stay below that number. A chain error is seen in the
+  response of the last overflow read, and a probe engine discards
+  responses once stopped, so a chain error counts only when that response
+  arrives before the stop takes effect.
 - A semi or anti probe whose chain read fails gives no record.
 - ``BUCKET_READS`` counts read transactions on the ports, and the model does
   not predict it, because probes that meet on one bucket may share a read.
