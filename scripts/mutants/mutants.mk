@@ -2,8 +2,19 @@
 # Each mutant of mutants.tsv is applied to a copy of the tree and run against
 # its catching tests. A survivor that is not waived, a build error or a
 # time-out fails the target.
-.PHONY: mutants
-mutants:
+.PHONY: mutants mutants-equiv
+mutants: mutants-equiv
 	@mkdir -p $(BUILD)/mutants
 	python3 scripts/mutants/run_all.py --out $(BUILD)/mutants --jobs $(JOBS) \
 	  --template '$(SIM_TEMPLATE)' --elab-template '$(SIM_ELAB_TEMPLATE)'
+
+# Waived mutants proved equivalent to the design
+MUTANTS_EQUIV := m18
+
+mutants-equiv:
+	@mkdir -p $(BUILD)/mutants/equiv
+	@start=$$(date +%s); \
+	  for id in $(MUTANTS_EQUIV); do \
+	    bash scripts/mutants/equiv.sh $$id $(BUILD)/mutants/equiv || exit 1; \
+	  done; \
+	  echo "mutants-equiv: $(MUTANTS_EQUIV) proved equivalent in $$(( $$(date +%s) - start )) s"
