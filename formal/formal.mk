@@ -14,7 +14,8 @@ FORMAL_RUNS := \
   build.build.prove \
   build.build.cover \
   build.writes.prove \
-  build.writes.bmc \
+  build.writes.records \
+  build.writes.count \
   build.writes.cover \
   probe.probe.prove \
   probe.probe.cover \

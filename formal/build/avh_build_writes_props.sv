@@ -3,7 +3,7 @@ module avh_build_writes_props
   import avh_pkg::*;
 #(
     parameter int unsigned MemoryWrites = MaxEntries,  // writes the memory holds at most
-    parameter bit Count = 1'b0,  // check the record count (bounded run)
+    parameter bit Count = 1'b0,  // check the record count
     localparam int unsigned Entries = AvhCfgFormal.entries,
     localparam int unsigned Records = MaxEntries,
     localparam int unsigned QueueDepth = 4,
@@ -189,10 +189,22 @@ module avh_build_writes_props
   logic [       SumW-1:0] records_used;
   logic [       SumW-1:0] port_writes;
 
+  // Summed by groups of four records and blocks of four groups, the way the
+  // ghost counters of the count proof are kept
   always_comb begin
+    logic [SumW-1:0] block;
+    logic [SumW-1:0] group;
     records_used = '0;
-    for (int unsigned r = 0; r < Records; r++) begin
-      records_used += SumW'(!rec_free[r]);
+    for (int unsigned h = 0; h < Records / 16; h++) begin
+      block = '0;
+      for (int unsigned g = 4 * h; g < 4 * h + 4; g++) begin
+        group = '0;
+        for (int unsigned r = 4 * g; r < 4 * g + 4; r++) begin
+          group += SumW'(!rec_free[r]);
+        end
+        block += group;
+      end
+      records_used += block;
     end
   end
 
@@ -220,11 +232,79 @@ module avh_build_writes_props
     end
   end
   if (Count) begin : g_count
+    // Ghost counters per group of four records, per block of four groups and
+    // in total, each moved by the push and the response. A count of the 64
+    // flags alone did not close by induction, as the solvers did not relate
+    // two population counts that differ at computed indices.
+    localparam int unsigned Groups = Records / 4;
+    localparam int unsigned Blocks = Groups / 4;
+
+    logic [  RecW-1:0]                 freed;
+    logic [Groups-1:0][SumW-1:0] group_used;
+    logic [Groups-1:0][SumW-1:0] group_q;
+    logic [Blocks-1:0][SumW-1:0] block_sum;
+    logic [Blocks-1:0][SumW-1:0] block_q;
+    logic [  SumW-1:0]                 total_sum;
+    logic [  SumW-1:0]                 total_q;
+
+    assign freed = id_head[b_held_id];
+
     always_comb begin
-      if (rst_n) begin
-        p_records : assert ((records_used == port_writes + SumW'(awq_count) + SumW'(b_held)));
+      total_sum = '0;
+      for (int unsigned h = 0; h < Blocks; h++) begin
+        block_sum[h] = '0;
+        for (int unsigned g = 4 * h; g < 4 * h + 4; g++) begin
+          group_used[g] = '0;
+          for (int unsigned r = 4 * g; r < 4 * g + 4; r++) begin
+            group_used[g] += SumW'(!rec_free[r]);
+          end
+          block_sum[h] += group_q[g];
+        end
+        total_sum += block_q[h];
       end
     end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_q <= '0;
+        block_q <= '0;
+        total_q <= '0;
+      end else begin
+        for (int unsigned g = 0; g < Groups; g++) begin
+          group_q[g] <= group_q[g] + SumW'(push && (32'(new_rec[RecW-1:2]) == g))
+              - SumW'(b_held && (32'(freed[RecW-1:2]) == g));
+        end
+        for (int unsigned h = 0; h < Blocks; h++) begin
+          block_q[h] <= block_q[h] + SumW'(push && (32'(new_rec[RecW-1:4]) == h))
+              - SumW'(b_held && (32'(freed[RecW-1:4]) == h));
+        end
+        total_q <= total_q + SumW'(push) - SumW'(b_held);
+      end
+    end
+
+    // A push takes a free record and a response frees one in use
+    h_push_free :
+    assert property (@(posedge clk) !rst_n || !push || rec_free[new_rec]);
+    h_b_used :
+    assert property (@(posedge clk) !rst_n || !b_held || !rec_free[freed]);
+    for (genvar g = 0; g < Groups; g++) begin : g_group
+      h_group :
+      assert property (@(posedge clk) !rst_n || (group_q[g] == group_used[g]));
+    end
+    for (genvar h = 0; h < Blocks; h++) begin : g_block
+      h_block :
+      assert property (@(posedge clk) !rst_n || (block_q[h] == block_sum[h]));
+    end
+    h_total :
+    assert property (@(posedge clk) !rst_n || (total_q == total_sum));
+
+    h_total_writes :
+    assert property (@(posedge clk)
+      !rst_n || (total_q == port_writes + SumW'(awq_count) + SumW'(b_held)));
+
+    p_records :
+    assert property (@(posedge clk)
+      !rst_n || (records_used == port_writes + SumW'(awq_count) + SumW'(b_held)));
   end
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry
