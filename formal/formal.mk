@@ -22,12 +22,21 @@ FORMAL_RUNS := \
   probe.probe.walk \
   probe.probe.bound
 
-.PHONY: formal $(FORMAL_RUNS:%=formal-%)
+# The read bound at the latency of 4 needs a 42-step induction, too long for
+# CI on a loaded machine, so it runs on its own with a longer time-out
+FORMAL_SLOW_RUNS := \
+  probe.probe.bound4
+
+.PHONY: formal formal-slow $(FORMAL_RUNS:%=formal-%) $(FORMAL_SLOW_RUNS:%=formal-%)
 
 formal: $(FORMAL_RUNS:%=formal-%)
 	@echo "formal: all proofs passed"
 
-$(FORMAL_RUNS:%=formal-%): formal-%:
+formal-slow: FORMAL_TIMEOUT = 3600
+formal-slow: $(FORMAL_SLOW_RUNS:%=formal-%)
+	@echo "formal-slow: all proofs passed"
+
+$(FORMAL_RUNS:%=formal-%) $(FORMAL_SLOW_RUNS:%=formal-%): formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	@set -- $(subst ., ,$*); \
 	  log=$(FORMAL_OUT)/$$2-$$3.log; \

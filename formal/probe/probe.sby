@@ -2,7 +2,8 @@
 prove safe
 bmc safe
 cover safe
-bound live
+bound live timed
+bound4 live timed
 walk live
 
 [options]
@@ -13,7 +14,9 @@ bmc: depth 20
 cover: mode cover
 cover: depth 24
 bound: mode prove
-bound: depth 42
+bound: depth 22
+bound4: mode prove
+bound4: depth 42
 walk: mode prove
 walk: depth 6
 
@@ -22,6 +25,7 @@ prove: smtbmc yices
 bmc: smtbmc yices
 cover: smtbmc yices
 bound: smtbmc bitwuzla
+bound4: smtbmc bitwuzla
 walk: smtbmc bitwuzla
 
 [script]
@@ -32,14 +36,16 @@ read_slang --ignore-assertions avh_pkg.sv avh_fifo.sv avh_free_pick.sv avh_rr_ar
 cutpoint avh_probe_formal/w:u_probe.tuple_rdata
 cutpoint avh_probe_formal/w:u_probe.list_next avh_probe_formal/w:u_probe.list_last avh_probe_formal/w:u_probe.slot_ok avh_probe_formal/w:u_probe.buffer_empty avh_probe_formal/w:u_probe.emit_matched avh_probe_formal/w:u_probe.stage_tag avh_probe_formal/w:u_probe.token_valid avh_probe_formal/w:u_probe.batches_owed avh_probe_formal/w:u_probe.batches_waiting avh_probe_formal/w:u_probe.slots_used
 safe: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props
-live: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1
+bound: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1 -G Latency=2 -G ReadBound=20
+bound4: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1
+walk: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1
 prep -flatten -top avh_probe_props
 memory_map
 opt -full
 # The bound and walk tasks take the invariants proved by the prove task as
 # given, and each checks its own property
-bound: chformal -assert2assume c:* c:*p_read_in_time %d
-bound: chformal -remove c:*p_walk_moves
+timed: chformal -assert2assume c:* c:*p_read_in_time %d
+timed: chformal -remove c:*p_walk_moves
 walk: chformal -assert2assume c:* c:*p_walk_moves %d
 walk: chformal -remove c:*p_read_in_time
 
