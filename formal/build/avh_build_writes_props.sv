@@ -239,13 +239,13 @@ module avh_build_writes_props
     localparam int unsigned Groups = Records / 4;
     localparam int unsigned Blocks = Groups / 4;
 
-    logic [  RecW-1:0]                 freed;
+    logic [  RecW-1:0]           freed;
     logic [Groups-1:0][SumW-1:0] group_used;
     logic [Groups-1:0][SumW-1:0] group_q;
     logic [Blocks-1:0][SumW-1:0] block_sum;
     logic [Blocks-1:0][SumW-1:0] block_q;
-    logic [  SumW-1:0]                 total_sum;
-    logic [  SumW-1:0]                 total_q;
+    logic [  SumW-1:0]           total_sum;
+    logic [  SumW-1:0]           total_q;
 
     assign freed = id_head[b_held_id];
 

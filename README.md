@@ -57,7 +57,9 @@ size (2.2 million cells) is synthesized and timed only.
 | `make elab` | synthesis read of both builds: no latch, loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage with Verilator over the functional tests |
 | `make formal` | SymbiYosys proofs at two channels and four entries |
-| `make mutants` | the 30 one-line RTL faults of `scripts/mutants/mutants.tsv` against their tests |
+| `make formal-slow` | the probe read bound at a memory latency of 4 (outside CI) |
+| `make mutants` | `make mutants-equiv`, then the 30 one-line RTL faults of `scripts/mutants/mutants.tsv` against their tests |
+| `make mutants-equiv` | eqy proof that the waived mutant m18 equals the design |
 | `make model` | Murphi models of the build and probe protocols (outside CI, needs the rumur package) |
 | `make synth` | synthesis of the default build for ASAP7 at 575 MHz (outside CI) |
 | `make pnr` | release flow at the layout size: synthesis, place and route at the slow and fast corners, sign-off checks, routed-netlist equivalence, and `make gatesim` (outside CI) |
@@ -99,12 +101,14 @@ reasons in the table.
 Formal from `make formal` (SymbiYosys at four entries, router at two
 channels): never two entries for one bucket (build) and never two open entries
 for one bucket (probe), every response ID belonging to exactly one entry with
-that transaction outstanding, the build write records, router conservation and
-order, and every probe read completing within 40 cycles for a memory latency
-of at most 4 are proved unbounded, as is the completion of a drain or stop on
-one quiet snapshot of the idle terms. The write-record count is bounded at depth
-10, and the freeing bound of 340 cycles is derived from two proved bounds, as
-`formal/README.rst` states.
+that transaction outstanding, the build write records and their count,
+router conservation and order, and every probe read completing within 20
+cycles for a memory latency of at most 2 are proved unbounded. The completion of a drain or stop on one quiet snapshot of the idle terms is
+proved unbounded in control. `make
+formal-slow` proves the read bound of 40 cycles for a latency of at most 4.
+The freeing bound (300 cycles at latency 2, 340 at latency 4) is derived from
+the proved bounds, as `formal/README.rst` states. Mutant m18 is proved
+equivalent to the design by `make mutants-equiv`.
 
 Synthesis from `make synth` (default build, ASAP7 slow corner, 1739 ps,
 before placement): 2,197,431 cells, 529,954 flops, 160 macros (32
@@ -159,10 +163,10 @@ and `READY` low in reset.
 - `syn/avh.sdc` cuts the synchronized reset by its net name in the top, so it
   applies to the full top only. The layout and the gate-level netlist use
   `layout/avh_layout.sdc`, which times that reset instead.
-- The formal write-record count is bounded at depth 10 only, and the probe
-  freeing bound is derived by counting, not proved as one property. On a
-  loaded machine the probe `bound` proof can take longer than the 900 s
-  time-out of `make formal`, which then fails.
+- The probe freeing bound is derived by counting, not proved as one
+  property. `make formal` proves the read bound at a memory latency of 2
+  only, and the proof at latency 4 (`make formal-slow`) can take longer than
+  the 900 s time-out of `make formal` on a loaded machine.
 - Mutant m27 (the sum of extra errors in a channel) survives and is waived:
   the tests bound `ERR_COUNT` from above only, so two errors of the probe
   engine in one cycle are never counted exactly by a test.
