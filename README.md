@@ -165,8 +165,11 @@ and `READY` low in reset.
   `layout/avh_layout.sdc`, which times that reset instead.
 - The probe freeing bound is derived by counting, not proved as one
   property. `make formal` proves the read bound at a memory latency of 2
-  only, and the proof at latency 4 (`make formal-slow`) can take longer than
-  the 900 s time-out of `make formal` on a loaded machine.
+  only, and the proof at latency 4 is left to `make formal-slow`.
+- On a machine loaded by other jobs (load average 30 to 40 on eight cores)
+  the write queue `prove` task of `make -j2 formal` ran past the 900 s
+  time-out, so the target failed after 15.6 minutes with every other task
+  passed. It takes a little over 5 minutes on an idle machine.
 - Mutant m27 (the sum of extra errors in a channel) survives and is waived:
   the tests bound `ERR_COUNT` from above only, so two errors of the probe
   engine in one cycle are never counted exactly by a test.
