@@ -19,20 +19,12 @@ PNR_FLOW = test -x "$(LAYPNR_EXE)" || { echo "missing tool: $(LAYPNR)"; exit 1; 
     >$(abspath $(2))/flow.log 2>&1 \
   || { tail -n 40 $(abspath $(2))/flow.log; exit 1; }
 
-# $(call PNR_EQUIV,TOP,FILELIST,NETLIST,OUTDIR,STAGES)
-# Proves the routed NETLIST against the RTL in FILELIST. The reference, the
-# job file and the log are written in OUTDIR. The RAM macros (ASAP7_MACROS)
-# are compared at their pins. STAGES, the stages folder of the synthesis run,
-# guides the search. Only a proof (exit 0) passes.
-PNR_EQUIV = PNR_EQUIV_JOB_EXTRA='$(PNR_EQUIV_JOB_EXTRA)' PNR_EQUIV_BOXES='$(ASAP7_MACROS)' \
-  PNR_EQUIV_HINTS='$(5)' \
-  bash $(PNR_TOOLS_HOME)/pnr_equiv.sh $(1) $(2) $(3) $(4) $(SYNTH_LIBS)
-
-# The reset synchronizer inside the top drives the asynchronous clears. The
-# checker's control rule finds no partner of its own for the synchronizer
-# register in the word-level reference and gives no verdict, with or without
-# "controls: plain". We turn the rule off, so glitches on clocks and clears
-# are not looked for by the proof; the clear tree is checked in the layout
-# instead (every register's clear comes from the synchronizer through
-# buffers and inverters alone).
-PNR_EQUIV_JOB_EXTRA ?= control_rule: off
+# $(call PNR_EQUIV,TOP,FILELIST,NETLIST,OUTDIR,SYNDIR)
+# Proves the routed NETLIST against the RTL in FILELIST in two steps, both
+# with the checker's default rules: the synthesized netlist of SYNDIR against
+# the RTL (EQUIV, with the reset synchronizer proved as a module of its own),
+# then the routed netlist against the synthesized one. The jobs and logs are
+# written in OUTDIR. Only a proof (exit 0) of every step passes.
+PNR_EQUIV = $(call EQUIV,$(1),$(2),$(5)) && \
+  PNR_EQUIV_JOB_EXTRA='$(PNR_EQUIV_JOB_EXTRA)' \
+  bash $(PNR_TOOLS_HOME)/pnr_equiv.sh $(1) $(5)/netlist.v $(3) $(4) $(SYNTH_LIBS)

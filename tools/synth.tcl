@@ -1,8 +1,9 @@
-# Usage: gatesyn synth.tcl TOP FILELIST SDC OUTDIR THREADS RESET DONT_USE LIB..
+# Usage: gatesyn synth.tcl TOP FILELIST SDC OUTDIR THREADS RESET DONT_USE KEEP LIB..
 # Libraries in order: standard cells first (they set the time unit), macros last.
+# KEEP lists modules that stay modules of their own, with the ports of the text.
 
-lassign $argv top filelist sdc out threads reset dont_use
-set libs [lrange $argv 7 end]
+lassign $argv top filelist sdc out threads reset dont_use keep
+set libs [lrange $argv 8 end]
 file mkdir $out
 
 # FILE LIST
@@ -41,6 +42,9 @@ set options [list -top $top]
 foreach dir $includes {
   lappend options -include $dir
 }
+if {$keep ne ""} {
+  set_keep_hierarchy -ports {*}$keep
+}
 read_rtl {*}$options $sources
 set_reset_inputs $reset
 set_design_rules -same_polarity
@@ -55,6 +59,7 @@ write_netlist $out/netlist.v
 report_results > $out/results.rpt
 report_cell_usage -flat > $out/cells.rpt
 report_memories > $out/memories.rpt
+write_register_record -flat $out/registers.tsv
 report_worst_slack -max > $out/slack.rpt
 report_checks -path_count 20 -format end > $out/endpoints.rpt
 report_checks -path_count 3 > $out/paths.rpt

@@ -47,11 +47,13 @@ ELAB_CHECK = $(GATESYN) lint --top $(if $(2),$(2),$$top) --rules chip --no-latch
 # SYNTHESIS
 # $(call SYNTH,TOP,FILELIST,SDC,OUTDIR)
 # Needs SYNTH_LIBS (standard cells first, macros last), SYNTH_DONT_USE and
-# SYNTH_RESET. Writes OUTDIR/netlist.v, the reports and OUTDIR/synth.log.
+# SYNTH_RESET. Modules in SYNTH_KEEP stay modules of their own, with the ports
+# of the text. Writes OUTDIR/netlist.v, the reports, the register record
+# OUTDIR/registers.tsv and OUTDIR/synth.log.
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH = mkdir -p $(4) && \
   $(GATESYN) $(TOOLS_HOME)/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) \
-  $(SYNTH_RESET) '$(SYNTH_DONT_USE)' $(SYNTH_LIBS) >$(4)/synth.log 2>&1 \
+  $(SYNTH_RESET) '$(SYNTH_DONT_USE)' '$(SYNTH_KEEP)' $(SYNTH_LIBS) >$(4)/synth.log 2>&1 \
   || { tail -n 30 $(4)/synth.log; exit 1; }
 
 # $(call SYNTH_REPORT,OUTDIR,PATHS)
@@ -60,10 +62,20 @@ SYNTH = mkdir -p $(4) && \
 # the synthesis did not apply.
 SYNTH_REPORT = $(PYTHON) $(TOOLS_HOME)/synth_report.py $(1) '$(SYNTH_MACRO_PATTERN)' $(2)
 
+# $(call SYNTH_UNITS,OUTDIR,TOP,LIST)
+# Cells, flops and macros by unit of the block, and every variable over 4,096
+# bits with what it is built from (flops or RAM macros), printed and written to
+# OUTDIR/units.rpt. Fails when the counts do not add up to those of the
+# synthesis or a name is not understood.
+SYNTH_UNITS = $(PYTHON) $(TOOLS_HOME)/synth_units.py $(1) $(2) $(3) $(SYNTH_LIBS)
+
 # EQUIVALENCE
 # $(call EQUIV,TOP,FILELIST,OUTDIR) proves OUTDIR/netlist.v of SYNTH against
-# the RTL. Exit 0 only for a proof; no answer (2) fails too.
-EQUIV = EQUIV_JOB_EXTRA='$(EQUIV_JOB_EXTRA)' \
+# the RTL: the top with the modules of SYNTH_KEEP as black boxes, then each of
+# these alone, all with the checker's default rules. The macros
+# (ASAP7_MACROS) are compared at their pins. Exit 0 only for a proof of every
+# part; no answer (2) fails too.
+EQUIV = EQUIV_JOB_EXTRA='$(EQUIV_JOB_EXTRA)' EQUIV_BOXES='$(ASAP7_MACROS)' EQUIV_KEEP='$(SYNTH_KEEP)' \
   bash $(TOOLS_HOME)/equiv.sh $(1) $(2) $(3) $(SYNTH_LIBS)
 
 # TOOL PRESENCE
