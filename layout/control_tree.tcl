@@ -1,6 +1,8 @@
 # Clock and clear pins of every register and macro must reach their port, or
 # the reset synchronizer for clears, through buffers and inverters alone.
-# Returns the number of pins that do not, and lists the first few.
+# Returns the number of pins that do not, and lists the first few. The
+# synchronizer is a module of its own in the netlist, so its cells are named
+# u_reset_sync/.. after the layout has flattened it.
 
 proc control_tree_source {net} {
   global control_tree_memo
@@ -23,7 +25,7 @@ proc control_tree_source {net} {
       set master [[$inst getMaster] getName]
       if {[regexp {^TIE(HI|LO)} $master]} {
         set source "constant"
-      } elseif {[string match "*u_reset_sync.*" [$inst getName]]} {
+      } elseif {[string match "*u_reset_sync\[./\]*" [$inst getName]]} {
         set source "synchronizer"
       } elseif {[regexp {^(BUF|INV|HB|CKINV)} $master]} {
         set source "logic:[$inst getName]"
@@ -52,7 +54,7 @@ proc check_control_tree {clock_port reset_port} {
         set allowed [list "port:$clock_port"]
       } elseif {$pin in {RESETN SETN}} {
         set allowed [list synchronizer constant]
-        if {[string match "*u_reset_sync.*" [$inst getName]]} {
+        if {[string match "*u_reset_sync\[./\]*" [$inst getName]]} {
           lappend allowed "port:$reset_port"
         }
       } else {

@@ -20,17 +20,21 @@ PNR_LOGS = $(PNR_FLOW_DIR)/logs/asap7/$(PNR_TOP)/base
 PNR_FLOW_VARIABLES = LAYOUT_HOME=$(abspath $(LAYOUT_HOME)) \
   LAYOUT_NETLIST=$(abspath $(PNR_SYN))/netlist.v
 
-.PHONY: pnr pnr-synth pnr-flow pnr-check pnr-equiv
+.PHONY: pnr pnr-synth pnr-flow pnr-check pnr-equiv pnr-gatesim
 
-# Under the goal pnr the steps run in order, also with -j.
-ifneq ($(filter pnr,$(MAKECMDGOALS)),)
-pnr-flow: pnr-synth
-pnr-check: pnr-flow
-pnr-equiv: pnr-check
-endif
-
-pnr: pnr-synth pnr-flow pnr-check pnr-equiv gatesim
-	@echo "layout run time  $$(( ($$(date +%s) - $$(cat $(PNR_OUT)/start)) / 60 )) min"
+# The layout must finish for anything else to run. The checks after it all
+# run, also when one fails, so that one run gives every figure; the goal
+# fails at the end if any of them did.
+pnr:
+	@$(MAKE) --no-print-directory pnr-synth
+	@$(MAKE) --no-print-directory pnr-flow
+	@failed=""; \
+	for step in pnr-check pnr-equiv pnr-gatesim; do \
+	  $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
+	done; \
+	echo "layout run time  $$(( ($$(date +%s) - $$(cat $(PNR_OUT)/start)) / 60 )) min"; \
+	if [ -n "$$failed" ]; then echo "FAIL make pnr:$$failed"; exit 1; fi; \
+	echo "PASS make pnr"
 
 # The RTL is copied with the wrapper before synthesis, so that the routed
 # netlist is proved against the sources it was built from.
@@ -58,4 +62,11 @@ pnr-check:
 	$(PYTHON) $(LAYOUT_HOME)/pnr_check.py $(PNR_REPORTS) $(PNR_LOGS)
 
 pnr-equiv:
-	@$(call PNR_EQUIV,$(PNR_TOP),$(PNR_FILELIST),$(PNR_RESULTS)/6_final.v,$(PNR_OUT)/equiv,$(PNR_SYN)/stages)
+	@$(call PNR_EQUIV,$(PNR_TOP),$(PNR_FILELIST),$(PNR_RESULTS)/6_final.v,$(PNR_OUT)/equiv,$(PNR_SYN))
+
+# The gate-level runs take the netlist that was laid out, not a second
+# synthesis of the same sources.
+pnr-gatesim:
+	@test -s $(PNR_SYN)/netlist.v || { echo "no netlist in $(PNR_SYN)"; exit 1; }
+	@$(MAKE) --no-print-directory gatesim GATE_SYN_OUT=$(abspath $(PNR_SYN)) \
+	  -o $(abspath $(PNR_SYN))/netlist.v

@@ -22,6 +22,11 @@ ASAP7_MACROS := fakeram7_64x256 fakeregfile_128x64 fakeram_256x64
 SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(ASAP7_CELL_LIBS) $(addsuffix .lib,$(ASAP7_MACROS)))
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_RESET = rst_n
+
+# The reset synchronizer stays a module of its own. The equivalence check
+# pairs the register that drives the asynchronous clears only there, and the
+# constraints cut the synchronized reset at its output pin.
+SYNTH_KEEP = avh_reset_sync
 SYNTH_MACRO_PATTERN = ^($(subst $() ,|,$(strip $(ASAP7_MACROS))))$$
 
 # The elaboration check reads the simulation models of the macros as black boxes.
@@ -32,8 +37,11 @@ ELAB_MACRO_MODELS = $(addprefix rtl/macros/,$(addsuffix .sv,$(ASAP7_MACROS)))
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@for lib in $(SYNTH_LIBS); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
+	@mkdir -p $(SYN_OUT) && date +%s >$(SYN_OUT)/start
 	$(call SYNTH,$(SYN_TOP),$(SYN_FILELIST),$(SYN_SDC),$(SYN_OUT))
+	@echo "synthesis run time  $$(( ($$(date +%s) - $$(cat $(SYN_OUT)/start)) / 60 )) min"
 	$(call SYNTH_REPORT,$(SYN_OUT),$(SYN_PATHS))
+	$(call SYNTH_UNITS,$(SYN_OUT),$(SYN_TOP),$(SYN_FILELIST))
 
 synth-equiv: synth
 	$(call EQUIV,$(SYN_TOP),$(SYN_FILELIST),$(SYN_OUT))
