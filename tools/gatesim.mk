@@ -7,6 +7,7 @@
 GATE_OUT ?= $(BUILD)/gate
 GATE_SYN_OUT := $(GATE_OUT)/syn
 GATE_NETLIST := $(GATE_SYN_OUT)/netlist.v
+GATE_SIM_NETLIST := $(GATE_SYN_OUT)/netlist_sim.v
 GATE_TOP := avh_hash_join_layout
 GATE_WRAPPER := $(ROOT)/layout/avh_hash_join_layout.sv
 GATE_SDC := $(ROOT)/layout/avh_layout.sdc
@@ -32,7 +33,7 @@ GATE_RTL := $(addprefix $(ROOT)/rtl/,$(shell sed -e 's|//.*||' -e 's|#.*||' $(RO
 # with the cell models as a library and their timing off. It passes only with
 # exit status 0 and a line starting with PASS in the log.
 GATE_SIM = start=$$(date +%s); \
-  $(POPPY) sim -F $(1) $(GATE_NETLIST) $(addprefix -v ,$(ASAP7_CELL_MODELS)) -nospecify \
+  $(POPPY) sim -F $(1) $(GATE_SIM_NETLIST) $(addprefix -v ,$(ASAP7_CELL_MODELS)) -nospecify \
   --threads $(GATE_SIM_THREADS) --top $(2) --seed $(3) -DAVH_GATE \
   $(addprefix -D,$(5)) $(addprefix +,$(6)) >$(4) 2>&1; status=$$?; \
   grep -E '^(ERROR|FATAL|KNOWN|PASS|before reset|checked|irq rises)' $(4) | head -n 40; \
@@ -61,7 +62,12 @@ $(GATE_NETLIST): $(GATE_RTL) $(GATE_WRAPPER) $(GATE_SDC) $(GATE_SYN_OUT)/layout.
 .PHONY: gatesim gate-synth gate-netlist gate-test gate-xstart layout-rtl
 
 gate-netlist: SYNTH_THREADS = $(GATE_SYNTH_THREADS)
-gate-netlist: $(GATE_NETLIST)
+# The benches read the RTL for its package, which also defines the modules
+# that the synthesis kept (SYNTH_KEEP), so the netlist's copies are renamed.
+$(GATE_SIM_NETLIST): $(GATE_NETLIST)
+	sed $(foreach module,$(SYNTH_KEEP),-e 's/\<$(module)\>/$(module)_netlist/g') $< >$@
+
+gate-netlist: $(GATE_NETLIST) $(GATE_SIM_NETLIST)
 	@grep -E '^(cells|registers) ' $(GATE_SYN_OUT)/results.rpt || { echo "no cell count in results.rpt"; exit 1; }
 
 # Full synthesis report of the netlist, with its checks of the constraints
