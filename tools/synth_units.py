@@ -2,9 +2,10 @@
 """Cells and flops of a synthesized netlist by unit, and the storage arrays over a size limit.
 
 Flops and macros belong to the unit in whose instance path they lie. A logic
-cell belongs to the unit of the nearest flop, macro or output port that it
-feeds, found by a search backwards from all of them at once; logic that feeds
-nothing is counted apart. Arrays are found from the flop names, which carry
+cell belongs to the unit of the nearest flop or macro that it feeds, found by
+a search backwards from all of them at once. Logic that feeds only output
+ports belongs to the unit of a flop or macro that drives it, and logic that
+neither feeds nor is fed by one is counted apart. Arrays are found from the flop names, which carry
 the RTL variable and its indexes, and from the macros of the RAM wrappers.
 """
 import gzip
@@ -35,12 +36,6 @@ CHANNEL_UNITS = (
     (r"u_result_(queue|skid)\b", "result queue"),
     (r"g_bucket_ram\[\d+\]\.u_ram\b", "bucket RAM"),
     (r"", "channel glue"),
-)
-# Logic before output ports goes to the unit that drives the port
-PORT_UNITS = (
-    (r"m_axi_req\[(\d+)\]", "port mux"),
-    (r"m_axis_|s_axis_tready", "collector"),
-    (r"s_axil_rsp|irq", "control"),
 )
 OUTPUT_PINS = re.compile(r"\bpin\s*\(\s*\"?(\w+)\"?\s*\)\s*\{[^{}]*?\bdirection\s*:\s*\"?(\w+)", re.S)
 
@@ -167,16 +162,6 @@ def unit_of(path, top_units):
     return ("top", None, "top glue")
 
 
-def port_unit(port):
-    for pattern, unit in PORT_UNITS:
-        match = re.match(pattern, port)
-        if match:
-            if unit == "port mux":
-                return ("channel", int(match.group(1)), unit)
-            return ("top", None, unit)
-    return ("top", None, "top glue")
-
-
 def rtl_instances(filelist):
     """Module type of each instance name, by the module that holds it."""
     holders = defaultdict(dict)
@@ -262,22 +247,13 @@ def main():
         for target, source in zip(bits_of(left, widths), bits_of(right, widths)):
             drivers.setdefault(target, drivers.get(source))
 
-    # UNITS OF FLOPS, MACROS AND OUTPUT PORTS
+    # UNITS OF FLOPS AND MACROS
     label = [None] * len(cells)
     queue = deque()
     for index, (kind, name, pins) in enumerate(cells):
         if kind in flop_cells or kind in macros:
             label[index] = unit_of(name, TOP_UNITS)
             queue.append(index)
-    port_seeds = []
-    for signal, direction in directions.items():
-        if direction == "output":
-            for bit in bits_of(signal, widths):
-                driver = drivers.get(bit)
-                if driver is not None and label[driver] is None:
-                    label[driver] = port_unit(bit)
-                    port_seeds.append(driver)
-    queue.extend(port_seeds)
 
     # LOGIC BY THE NEAREST READER
     while queue:
@@ -288,10 +264,35 @@ def main():
                 continue
             for bit in bits:
                 driver = drivers.get(bit)
-                if driver is not None and label[driver] is None and cells[driver][0] not in flop_cells \
-                        and cells[driver][0] not in macros:
+                if driver is not None and label[driver] is None:
                     label[driver] = label[index]
                     queue.append(driver)
+
+    # LOGIC BEFORE OUTPUT PORTS BY ITS DRIVER
+    left = [index for index in range(len(cells)) if label[index] is None]
+    changed = True
+    while left and changed:
+        changed = False
+        still = []
+        for index in left:
+            kind, _, pins = cells[index]
+            source = None
+            for pin, bits in pins.items():
+                if pin in outputs[kind]:
+                    continue
+                for bit in bits:
+                    driver = drivers.get(bit)
+                    if driver is not None and label[driver] is not None:
+                        source = label[driver]
+                        break
+                if source:
+                    break
+            if source:
+                label[index] = source
+                changed = True
+            else:
+                still.append(index)
+        left = still
 
     cell_count = Counter()
     flop_count = Counter()
@@ -326,23 +327,27 @@ def main():
     for unit in top_names[:6]:
         key = ("top", None, unit)
         lines.append(f"{unit:<28}{cell_count[key]:>12,}{flop_count[key]:>12,}{macro_count[key]:>8}")
-    channels = sorted({key[1] for key in cell_count if key[0] == "channel"})
+    channels = sorted({key[1] for key in flop_count if key[0] == "channel"})
     for _, unit in CHANNEL_UNITS:
         keys = [("channel", channel, unit) for channel in channels]
         cells_total = sum(cell_count[key] for key in keys)
         flops_total = sum(flop_count[key] for key in keys)
         each = {(cell_count[key], flop_count[key]) for key in keys}
+        cells_each = sorted(cell_count[key] for key in keys)
+        flops_each = sorted(flop_count[key] for key in keys)
         note = ""
-        if len(each) == 1 and keys:
-            (cells_one, flops_one), = each
-            note = f"  ({cells_one:,} cells, {flops_one:,} flops each)"
+        if keys and len(each) == 1:
+            note = f"  ({cells_each[0]:,} cells, {flops_each[0]:,} flops each)"
+        elif keys:
+            note = (f"  ({cells_each[0]:,} to {cells_each[-1]:,} cells, "
+                    f"{flops_each[0]:,} to {flops_each[-1]:,} flops each)")
         label_text = f"{len(channels)} x {unit}"
         lines.append(f"{label_text:<28}{cells_total:>12,}{flops_total:>12,}"
                      f"{sum(macro_count[key] for key in keys):>8}{note}")
     for unit in top_names[6:]:
         key = ("top", None, unit)
         lines.append(f"{unit:<28}{cell_count[key]:>12,}{flop_count[key]:>12,}{macro_count[key]:>8}")
-    lines.append(f"{'logic that feeds nothing':<28}{unread:>12,}{0:>12,}{0:>8}")
+    lines.append(f"{'logic apart from any flop':<28}{unread:>12,}{0:>12,}{0:>8}")
     lines.append(f"{'total':<28}{total_cells:>12,}{total_flops:>12,}{sum(macro_count.values()):>8}")
 
     # ARRAYS OVER THE LIMIT
