@@ -58,7 +58,7 @@ report_json: '$name.json'
 $hint_line
 budget_wall_s: ${EQUIV_WALL:-2400}
 threads: ${EQUIV_THREADS:-4}
-budget_rss_gb: ${EQUIV_MEM_GB:-16}
+budget_rss_gb: ${EQUIV_MEM_GB:-8}
 ${EQUIV_JOB_EXTRA:-}
 JOB
   local status=0

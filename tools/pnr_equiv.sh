@@ -36,7 +36,7 @@ clock: ['clk']
 report_json: 'routed.json'
 budget_wall_s: ${EQUIV_WALL:-2400}
 threads: ${EQUIV_THREADS:-4}
-budget_rss_gb: ${EQUIV_MEM_GB:-16}
+budget_rss_gb: ${EQUIV_MEM_GB:-8}
 ${PNR_EQUIV_JOB_EXTRA:-}
 JOB
 
