@@ -81,7 +81,7 @@ def unescape(name):
 
 
 def parse_netlist(path):
-    """Modules with their declared widths and instances (type, name, {pin: [bits]})."""
+    """Modules with their declared widths, port directions, body and assigns."""
     text = read_text(path)
     modules = {}
     for match in re.finditer(r"^module\s+(\S+?)\s*\((.*?)^endmodule", text, re.M | re.S):
@@ -96,19 +96,22 @@ def parse_netlist(path):
                 widths[signal] = (int(declaration.group(2)), int(declaration.group(3)))
             if declaration.group(1) != "wire":
                 directions[signal] = declaration.group(1)
-        instances = []
-        for instance in re.finditer(r"^\s*(\\\S+|[\w$]+)\s+(\\\S+\s|[\w$\[\]\.]+)\s*\((.*?)\);\s*$",
-                                    body, re.M | re.S):
-            kind = unescape(instance.group(1))
-            if kind in ("module", "input", "output", "inout", "wire", "assign"):
-                continue
-            pins = {}
-            for pin in re.finditer(r"\.(\w+)\s*\(((?:[^()]|\([^()]*\))*)\)", instance.group(3)):
-                pins[pin.group(1)] = pin.group(2)
-            instances.append((kind, unescape(instance.group(2).strip()), pins))
         assigns = re.findall(r"^\s*assign\s+(.*?)\s*=\s*(.*?);", body, re.M)
-        modules[name] = (widths, directions, instances, assigns)
+        modules[name] = (widths, directions, body, assigns)
     return modules
+
+
+def instances_of(body):
+    """Yields (type, name, {pin: expression}) for each instance of a module body."""
+    for instance in re.finditer(r"^\s*(\\\S+|[\w$]+)\s+(\\\S+\s|[\w$\[\]\.]+)\s*\((.*?)\);\s*$",
+                                body, re.M | re.S):
+        kind = unescape(instance.group(1))
+        if kind in ("module", "input", "output", "inout", "wire", "assign"):
+            continue
+        pins = {}
+        for pin in re.finditer(r"\.(\w+)\s*\(((?:[^()]|\([^()]*\))*)\)", instance.group(3)):
+            pins[pin.group(1)] = pin.group(2)
+        yield kind, unescape(instance.group(2).strip()), pins
 
 
 def bits_of(expression, widths):
@@ -211,46 +214,60 @@ def main():
         fail(f"no module {top} in {netlist}")
 
     # FLATTEN ONE LEVEL OF KEPT MODULES
-    widths, directions, instances, assigns = modules[top]
+    # Cells are (type, name, input nets, output nets), nets numbered.
+    net_ids = {}
+
+    def nets(bits):
+        return tuple(net_ids.setdefault(bit, len(net_ids)) for bit in bits)
+
+    def cell(kind, name, pin_bits):
+        if kind not in outputs:
+            fail(f"cell {name} of type {kind} has no library")
+        ins = []
+        outs = []
+        for pin, bits in pin_bits.items():
+            (outs if pin in outputs[kind] else ins).extend(nets(bits))
+        return (kind, name, tuple(ins), tuple(outs))
+
+    widths, directions, body, assigns = modules[top]
     cells = []
-    for kind, name, pins in instances:
+    for kind, name, pins in instances_of(body):
         if kind in modules:
-            inner_widths, _, inner_instances, _ = modules[kind]
+            inner_widths, _, inner_body, _ = modules[kind]
             port_map = {pin: bits_of(expression, widths) for pin, expression in pins.items()}
-            for inner_kind, inner_name, inner_pins in inner_instances:
+            for inner_kind, inner_name, inner_pins in instances_of(inner_body):
                 mapped = {}
                 for pin, expression in inner_pins.items():
                     bits = []
                     for bit in bits_of(expression, inner_widths):
                         port = re.match(r"^([\w$]+)(?:\[(\d+)\])?$", bit)
                         if port and port.group(1) in port_map:
-                            index = int(port.group(2) or 0)
-                            bits.append(port_map[port.group(1)][-1 - index] if port.group(2) else port_map[port.group(1)][0])
+                            connected = port_map[port.group(1)]
+                            bits.append(connected[-1 - int(port.group(2))] if port.group(2) else connected[0])
                         else:
                             bits.append(f"{name}/{bit}")
                     mapped[pin] = bits
-                cells.append((inner_kind, f"{name}.{inner_name}", mapped))
+                cells.append(cell(inner_kind, f"{name}.{inner_name}", mapped))
         else:
-            cells.append((kind, name, {pin: bits_of(expression, widths) for pin, expression in pins.items()}))
-    unknown = sorted({kind for kind, _, _ in cells if kind not in outputs})
-    if unknown:
-        fail(f"cells without a library: {' '.join(unknown[:5])}")
+            cells.append(cell(kind, name, {pin: bits_of(expression, widths) for pin, expression in pins.items()}))
+    del body
 
     macros = {kind for kind in outputs if kind.startswith("fake")}
     drivers = {}
-    for index, (kind, name, pins) in enumerate(cells):
-        for pin, bits in pins.items():
-            if pin in outputs[kind]:
-                for bit in bits:
-                    drivers[bit] = index
+    for index, (_, _, _, outs) in enumerate(cells):
+        for net in outs:
+            drivers[net] = index
     for left, right in assigns:
         for target, source in zip(bits_of(left, widths), bits_of(right, widths)):
-            drivers.setdefault(target, drivers.get(source))
+            target_id = net_ids.setdefault(target, len(net_ids))
+            source_id = net_ids.get(source)
+            if source_id in drivers:
+                drivers.setdefault(target_id, drivers[source_id])
 
     # UNITS OF FLOPS AND MACROS
     label = [None] * len(cells)
     queue = deque()
-    for index, (kind, name, pins) in enumerate(cells):
+    for index, (kind, name, _, _) in enumerate(cells):
         if kind in flop_cells or kind in macros:
             label[index] = unit_of(name, TOP_UNITS)
             queue.append(index)
@@ -258,15 +275,11 @@ def main():
     # LOGIC BY THE NEAREST READER
     while queue:
         index = queue.popleft()
-        kind, _, pins = cells[index]
-        for pin, bits in pins.items():
-            if pin in outputs[kind]:
-                continue
-            for bit in bits:
-                driver = drivers.get(bit)
-                if driver is not None and label[driver] is None:
-                    label[driver] = label[index]
-                    queue.append(driver)
+        for net in cells[index][2]:
+            driver = drivers.get(net)
+            if driver is not None and label[driver] is None:
+                label[driver] = label[index]
+                queue.append(driver)
 
     # LOGIC BEFORE OUTPUT PORTS BY ITS DRIVER
     left = [index for index in range(len(cells)) if label[index] is None]
@@ -275,17 +288,11 @@ def main():
         changed = False
         still = []
         for index in left:
-            kind, _, pins = cells[index]
             source = None
-            for pin, bits in pins.items():
-                if pin in outputs[kind]:
-                    continue
-                for bit in bits:
-                    driver = drivers.get(bit)
-                    if driver is not None and label[driver] is not None:
-                        source = label[driver]
-                        break
-                if source:
+            for net in cells[index][2]:
+                driver = drivers.get(net)
+                if driver is not None and label[driver] is not None:
+                    source = label[driver]
                     break
             if source:
                 label[index] = source
@@ -298,7 +305,7 @@ def main():
     flop_count = Counter()
     macro_count = Counter()
     unread = 0
-    for index, (kind, name, _) in enumerate(cells):
+    for index, (kind, name, _, _) in enumerate(cells):
         if label[index] is None:
             unread += 1
             continue
@@ -355,7 +362,7 @@ def main():
     # behind it; a tag of the synthesis follows a dollar sign.
     holders = rtl_instances(filelist)
     variables = Counter()
-    for kind, name, _ in cells:
+    for kind, name, _, _ in cells:
         if kind in flop_cells:
             source = re.sub(r"\$[^.\]]*$", "", name)
             variable = re.match(r"^(.*?\.)?([A-Za-z_]\w*)((\[\d+\])*)$", source)
@@ -363,7 +370,7 @@ def main():
                 fail(f"flop name not understood: {name}")
             variables[(variable.group(1) or "") + variable.group(2)] += 1
     rams = Counter()
-    for kind, name, _ in cells:
+    for kind, name, _, _ in cells:
         if kind in macros:
             levels = module_path(name, top, holders)
             wrapper = next(((path, module) for path, module in reversed(levels) if module in RAM_WRAPPERS),
