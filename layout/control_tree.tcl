@@ -2,7 +2,9 @@
 # the reset synchronizer for clears, through buffers and inverters alone.
 # Returns the number of pins that do not, and lists the first few. The
 # synchronizer is a module of its own in the netlist, so its cells are named
-# u_reset_sync/.. after the layout has flattened it.
+# u_reset_sync/.. after the layout has flattened it. The router's buffers on
+# the synchronized reset can get that name too, so only a register there
+# counts as the synchronizer.
 
 proc control_tree_source {net} {
   global control_tree_memo
@@ -25,7 +27,7 @@ proc control_tree_source {net} {
       set master [[$inst getMaster] getName]
       if {[regexp {^TIE(HI|LO)} $master]} {
         set source "constant"
-      } elseif {[string match "*u_reset_sync\[./\]*" [$inst getName]]} {
+      } elseif {[regexp {^DFF} $master] && [string match "*u_reset_sync\[./\]*" [$inst getName]]} {
         set source "synchronizer"
       } elseif {[regexp {^(BUF|INV|HB|CKINV)} $master]} {
         set source "logic:[$inst getName]"
