@@ -1,21 +1,20 @@
 # CLOCK
-# The clock and port constraints are those of synthesis (syn/avh.sdc); only
-# the reset differs.
 set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Registers see the clock about 460 ps after the clock port (the clock tree of
-# the layout size in make pnr). Until the tree exists, this latency stands in
-# for it; once the clock is propagated, the real tree replaces it.
-set clock_insertion 460
-set_clock_latency $clock_insertion [get_clocks clk]
-
 # Port delays are measured from the registers of the neighbours, which sit on
-# the chip's balanced tree and so see the clock as late as ours. The virtual
-# clock carries that insertion as source latency, which is kept after clock
-# tree synthesis, unlike a plain latency on a virtual clock.
-create_clock -name clk_io -period $clock_period
-set_clock_latency -source $clock_insertion [get_clocks clk_io]
+# the chip's balanced tree and so see the clock as late as our registers do,
+# at each corner. They are given against the clock at one register of the
+# block, the second stage of the reset synchronizer, which has the same name
+# in every top. After clock tree synthesis its propagated latency (about
+# 420 ps at the slow and 250 ps at the fast corner at the layout size) then
+# applies to both sides of every port path. A virtual clock with one source
+# latency cannot follow that spread, and left outputs 200 ps short of hold at
+# the fast corner.
+set reference [get_pins -hierarchical *u_reset_sync/sync_q?1?*/CLK]
+if {[llength $reference] != 1} {
+  error "no single clock pin of the reset synchronizer to time the ports against"
+}
 
 # PORT GROUPS
 set stream_in     [get_ports {s_axis_tdata* s_axis_tkeep* s_axis_tlast s_axis_tvalid m_axis_tready}]
@@ -38,8 +37,8 @@ set input_max [expr {0.50 * $clock_period}]
 set input_min 20
 
 foreach ports [list $stream_in $memory_in $registers_in] {
-  set_input_delay -max $input_max -clock clk_io $ports
-  set_input_delay -min $input_min -clock clk_io $ports
+  set_input_delay -max $input_max -clock clk -reference_pin $reference $ports
+  set_input_delay -min $input_min -clock clk -reference_pin $reference $ports
 }
 
 # OUTPUT DELAYS
@@ -52,14 +51,14 @@ set output_max [expr {0.50 * $clock_period}]
 set output_min -15
 
 foreach ports [list $stream_out $memory_out $registers_out] {
-  set_output_delay -max $output_max -clock clk_io $ports
-  set_output_delay -min $output_min -clock clk_io $ports
+  set_output_delay -max $output_max -clock clk -reference_pin $reference $ports
+  set_output_delay -min $output_min -clock clk -reference_pin $reference $ports
 }
 
 # The interrupt is a level that the interrupt controller registers on the
 # same clock, so it gets the budget of the other outputs.
-set_output_delay -max $output_max -clock clk_io $interrupt_out
-set_output_delay -min $output_min -clock clk_io $interrupt_out
+set_output_delay -max $output_max -clock clk -reference_pin $reference $interrupt_out
+set_output_delay -min $output_min -clock clk -reference_pin $reference $interrupt_out
 
 # A port missing from the groups above would go untimed
 set grouped [concat $stream_in $memory_in $registers_in $stream_out $memory_out $registers_out $interrupt_out]

@@ -8,7 +8,8 @@ include $(LAYOUT_HOME)/../tools/pnr.mk
 
 PNR_TOP ?= avh_hash_join_layout
 PNR_OUT ?= $(BUILD)/pnr
-PNR_SDC ?= $(LAYOUT_HOME)/avh_layout.sdc
+# Synthesis takes the synthesis constraints, the layout its own (config.mk)
+PNR_SDC ?= $(SYN_SDC)
 PNR_CONFIG ?= $(LAYOUT_HOME)/config.mk
 PNR_RTL = $(PNR_OUT)/rtl
 PNR_FILELIST = $(PNR_RTL)/layout.f

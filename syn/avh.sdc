@@ -2,16 +2,18 @@
 set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Registers see the clock about 460 ps after the clock port (the clock tree of
-# the layout size in make pnr). Until the tree exists, this latency stands in
-# for it; once the clock is propagated, the real tree replaces it.
-set clock_insertion 460
+# Registers see the clock about 420 ps after the clock port at the slow
+# corner, at which synthesis times (the clock tree of the layout size in
+# make pnr). This latency stands in for the tree, which synthesis does not
+# build.
+set clock_insertion 420
 set_clock_latency $clock_insertion [get_clocks clk]
 
 # Port delays are measured from the registers of the neighbours, which sit on
 # the chip's balanced tree and so see the clock as late as ours. The virtual
-# clock carries that insertion as source latency, which is kept after clock
-# tree synthesis, unlike a plain latency on a virtual clock.
+# clock carries that insertion as source latency. The layout constraints give
+# the same budgets against a register's clock pin instead, which follows the
+# propagated tree at each corner.
 create_clock -name clk_io -period $clock_period
 set_clock_latency -source $clock_insertion [get_clocks clk_io]
 
