@@ -1,6 +1,6 @@
 # GATE-LEVEL SIMULATION
 # Synthesizes the layout-size wrapper with SYNTH, the libraries of syn/syn.mk
-# and the layout constraints, then runs one top-level test and the reset bench
+# and the synthesis constraints, then runs one top-level test and the reset bench
 # from unknown state on the netlist, with the standard cell models of the
 # platform and the macro models of rtl/macros. Include it after syn/syn.mk.
 
@@ -10,7 +10,7 @@ GATE_NETLIST := $(GATE_SYN_OUT)/netlist.v
 GATE_SIM_NETLIST := $(GATE_SYN_OUT)/netlist_sim.v
 GATE_TOP := avh_hash_join_layout
 GATE_WRAPPER := $(ROOT)/layout/avh_hash_join_layout.sv
-GATE_SDC := $(ROOT)/layout/avh_layout.sdc
+GATE_SDC := $(ROOT)/syn/avh.sdc
 GATE_TB_F := $(ROOT)/dv/gate/tb_gate.f
 GATE_XSTART_F := $(ROOT)/dv/gate/tb_gate_xstart.f
 GATE_TEST ?= smoke
