@@ -9,8 +9,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # in every top. After clock tree synthesis its propagated latency (about
 # 420 ps at the slow and 250 ps at the fast corner at the layout size) then
 # applies to both sides of every port path. A virtual clock with one source
-# latency cannot follow that spread, and left outputs 200 ps short of hold at
-# the fast corner.
+# latency cannot follow that spread: at the fast corner every output then
+# needed some 200 ps of hold buffers.
 set reference [get_pins -hierarchical *u_reset_sync/sync_q?1?*/CLK]
 if {[llength $reference] != 1} {
   error "no single clock pin of the reset synchronizer to time the ports against"
