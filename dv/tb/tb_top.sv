@@ -130,8 +130,23 @@ module tb_top;
     // samples the in-reset assertions. A reset low from time zero would be
     // applied only at the first clock edge, and one still high at that edge
     // lets the invariant assertions sample the start state.
+`ifndef AVH_GATE
+    // An asynchronous clear acts on its level in silicon and on its edge in
+    // the simulator. The synchronized reset is therefore pulsed high and low
+    // before the port reset falls, so every unit started from drawn state,
+    // control included, is cleared before the first clock edge.
+    force dut.rst_sync_n = 1'b1;
+    #(HalfPeriod / 8);
+    force dut.rst_sync_n = 1'b0;
+    #(HalfPeriod / 8);
+    ctrl_if.rst_n = 1'b0;
+    #(HalfPeriod / 8);
+    release dut.rst_sync_n;
+    #(HalfPeriod / 8);
+`else
     #(HalfPeriod / 2);
     ctrl_if.rst_n = 1'b0;
+`endif
     reset_applied = 1'b1;
     env = new(Channels, Cfg.bloom, Cfg.predicate, ctrl_if, in_if, out_if, lite_if, axi_vifs);
     test = avh_create_test(name, env);
