@@ -569,13 +569,14 @@ Running
 -------
 
 Runs with a ``randinit=`` field start the listed modules from register
-values drawn from the seed instead of unknown values. At the top level the
-datapath units pass this way. Control and the predicate do not
-(``smoke_randinit_control`` is listed as a known failure): the units are
-reset through the synchronized reset, which gives a unit drawn in two states
-no falling edge, so the simulator resets it only at the first clock edge,
-where its in-reset assertions and the port checks sample the drawn state.
-Control and the predicate start from random state in their unit tests.
+values drawn from the seed instead of unknown values. At the top level every
+unit starts this way, control and the predicate included, and one run draws
+the whole block with its reset synchronizer. An asynchronous clear acts on its
+level in silicon but on its edge in the simulator, so a unit whose reset input
+starts low would be cleared only at the first clock edge, where its in-reset
+assertions already sample. ``tb_top`` therefore pulses the synchronized reset
+high and low before the port reset falls, and every unit is cleared before the
+first clock edge.
 
 ``make test`` runs the list on both builds. One test runs with the file list
 ``dv/tb/tb.f`` (paths relative to the list, so it is read with ``-F``), top
