@@ -11,6 +11,8 @@ FORMAL_RUNS := \
   drain.control.cover \
   drain.ingress.prove \
   drain.predicate.prove \
+  drain.bloom.prove \
+  drain.collector.prove \
   build.build.prove \
   build.build.cover \
   build.writes.prove \
