@@ -1,0 +1,145 @@
+// Formal harness of the channel around its engines: idle holds no result and no memory transaction.
+module avh_channel_props
+  import avh_pkg::*;
+#(
+    localparam int unsigned CountW = $clog2(AvhCfgFormal.result_depth + 1),
+    localparam int unsigned OutstandingW = $clog2(MaxEntries + 1)
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input avh_ctrl_t     ctrl,
+    input avh_job_t      job,
+    input avh_chan_cfg_t chan_cfg,
+    input logic          in_valid,
+    input avh_entry_t    in_entry,
+    input logic          res_ready,
+    input avh_axi_rsp_t  axi_rsp
+);
+
+  localparam int unsigned HeldW = 6;
+  localparam int unsigned PortW = 8;
+
+  // RESET in the first cycle, free afterwards
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  assume property (@(posedge clk) !init_q || !rst_n);
+
+  // CHANNEL
+  logic                    res_valid;
+  avh_axi_req_t            axi_req;
+  logic                    idle;
+  logic                    result_in;
+  logic [      CountW-1:0] queue_count;
+  logic                    queue_full;
+  logic                    queue_empty;
+  logic                    skid_valid;
+  logic [OutstandingW-1:0] reads;
+  logic [OutstandingW-1:0] writes;
+  logic [OutstandingW-1:0] write_data;
+  logic                    write_burst;
+
+  avh_channel_formal u_channel (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctrl       (ctrl),
+      .job        (job),
+      .chan_cfg   (chan_cfg),
+      .in_valid   (in_valid),
+      .in_entry   (in_entry),
+      .res_valid  (res_valid),
+      .res_ready  (res_ready),
+      .axi_req    (axi_req),
+      .axi_rsp    (axi_rsp),
+      .idle       (idle),
+      .result_in  (result_in),
+      .queue_count(queue_count),
+      .queue_full (queue_full),
+      .queue_empty(queue_empty),
+      .skid_valid (skid_valid),
+      .reads      (reads),
+      .writes     (writes),
+      .write_data (write_data),
+      .write_burst(write_burst)
+  );
+
+  // OCCUPANCY from the handshakes
+  // A stop flushes the result queue and skid by design, so the result count
+  // restarts with it. Memory transactions are never dropped.
+  logic             ar_take;
+  logic             aw_take;
+  logic             w_last_take;
+  logic             r_last_take;
+  logic             b_take;
+  logic [HeldW-1:0] results_q;
+  logic [PortW-1:0] reads_q;
+  logic [PortW-1:0] writes_q;
+  logic [PortW-1:0] write_data_q;
+
+  assign ar_take     = axi_req.ar_valid && axi_rsp.ar_ready;
+  assign aw_take     = axi_req.aw_valid && axi_rsp.aw_ready;
+  assign w_last_take = axi_req.w_valid && axi_rsp.w_ready && axi_req.w.last;
+  assign r_last_take = axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last;
+  assign b_take      = axi_rsp.b_valid && axi_req.b_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      results_q    <= '0;
+      reads_q      <= '0;
+      writes_q     <= '0;
+      write_data_q <= '0;
+    end else begin
+      if (ctrl.stop) begin
+        results_q <= '0;
+      end else begin
+        results_q <= results_q + HeldW'(result_in) - HeldW'(res_valid && res_ready);
+      end
+      reads_q      <= reads_q + PortW'(ar_take) - PortW'(r_last_take);
+      writes_q     <= writes_q + PortW'(aw_take) - PortW'(b_take);
+      write_data_q <= write_data_q + PortW'(w_last_take) - PortW'(b_take);
+    end
+  end
+
+  // MEMORY
+  // A last R beat comes only for a read whose address was taken, and a B only
+  // for a write whose address and data were taken. The engines, cut to free
+  // values here, never have more than MaxEntries transactions outstanding,
+  // which the memory stands in for by taking no address beyond that.
+  assume property (@(posedge clk) !axi_rsp.r_valid || !axi_rsp.r.last || (reads_q != '0));
+  assume property (@(posedge clk) !axi_rsp.b_valid || ((writes_q != '0) && (write_data_q != '0)));
+  assume property (@(posedge clk) !axi_rsp.ar_ready || (reads_q < PortW'(MaxEntries)));
+  assume property (@(posedge clk) !axi_rsp.aw_ready || (writes_q < PortW'(MaxEntries)));
+  assume property (@(posedge clk)
+    !axi_req.w_valid || !axi_rsp.w_ready || !axi_req.w.last || (write_data_q < PortW'(MaxEntries)));
+
+  // PROPERTIES
+  p_idle_nothing_held :
+  assert property (@(posedge clk)
+    !rst_n || !idle || ((results_q == '0) && (reads_q == '0) && (writes_q == '0)
+      && (write_data_q == '0)));
+  p_idle_stages :
+  assert property (@(posedge clk)
+    !rst_n || !idle || ((queue_count == '0) && !res_valid && !skid_valid && !write_burst
+      && !axi_req.ar_valid && !axi_req.aw_valid && !axi_req.w_valid));
+
+  // INDUCTION HELPERS
+  h_results :
+  assert property (@(posedge clk)
+    !rst_n || ctrl.stop
+      || (results_q == HeldW'(queue_count) + HeldW'(res_valid) + HeldW'(skid_valid)));
+  h_skid :
+  assert property (@(posedge clk) !rst_n || !skid_valid || res_valid);
+  h_queue_max :
+  assert property (@(posedge clk)
+    !rst_n || ((queue_count <= CountW'(AvhCfgFormal.result_depth))
+      && (queue_full == (queue_count == CountW'(AvhCfgFormal.result_depth)))
+      && (queue_empty == (queue_count == '0))));
+  h_port :
+  assert property (@(posedge clk)
+    !rst_n || ((reads_q == PortW'(reads)) && (writes_q == PortW'(writes))
+      && (write_data_q == PortW'(write_data))));
+
+endmodule
