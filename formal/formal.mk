@@ -13,6 +13,7 @@ FORMAL_RUNS := \
   drain.predicate.prove \
   drain.bloom.prove \
   drain.collector.prove \
+  drain.collector.tokens \
   drain.channel.prove \
   build.build.prove \
   build.build.cover \

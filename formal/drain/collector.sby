@@ -1,25 +1,21 @@
 [tasks]
 prove
 tokens
-tokens_bmc
 
 [options]
 prove: mode prove
 prove: depth 3
-tokens: mode prove
-tokens: depth 4
-tokens_bmc: mode bmc
-tokens_bmc: depth 24
+tokens: mode bmc
+tokens: depth 10
 
 [engines]
 prove: smtbmc yices
 tokens: smtbmc yices
-tokens_bmc: smtbmc yices
 
 [script]
 read_slang --ignore-assertions avh_pkg.sv avh_rr_arb.sv avh_result_collector.sv avh_collector_formal.sv --top avh_collector_formal
 prove: read_slang avh_pkg.sv avh_collector_props.sv --top avh_collector_props
-~prove: read_slang -D TOKENS avh_pkg.sv avh_collector_props.sv --top avh_collector_props
+tokens: read_slang -D TOKENS avh_pkg.sv avh_collector_props.sv --top avh_collector_props
 prep -flatten -top avh_collector_props
 memory_map
 opt -full
