@@ -334,6 +334,24 @@ module avh_channel
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= ResultCountW'(ResultDepth));
   a_queue_empty_on_stop :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl.stop |=> !res_valid);
+
+  // Results between the engines and the collector, restarted by the stop that flushes them
+  localparam int unsigned HeldW = ResultCountW + 1;
+  logic [HeldW-1:0] results_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      results_held_q <= '0;
+    end else if (ctrl.stop) begin
+      results_held_q <= '0;
+    end else begin
+      results_held_q <= results_held_q + HeldW'(queue_in_valid && queue_in_ready)
+          - HeldW'(res_valid && res_ready);
+    end
+  end
+
+  a_idle_no_results :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> results_held_q == '0);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -448,6 +448,48 @@ module avh_result_collector
     assert property (@(posedge clk) disable iff (!rst_n) in_ready[c] && !ctrl.stop |-> in_valid[c]);
   end
 
+  // Records and done tokens held, from the handshakes. A stop drops both by
+  // design, so the counts are checked only until the next phase start.
+  localparam int unsigned HeldW = 8;
+  logic [HeldW-1:0] records_held_q;
+  logic [HeldW-1:0] tokens_held_q;
+  logic [HeldW-1:0] records_taken;
+  logic [HeldW-1:0] tokens_taken;
+  logic             stopped_q;
+
+  always_comb begin
+    records_taken = '0;
+    tokens_taken  = '0;
+    for (int unsigned c = 0; c < Channels; c++) begin
+      if (in_valid[c] && in_ready[c] && !ctrl.stop) begin
+        records_taken += HeldW'(!in_res[c].token);
+        tokens_taken += HeldW'(in_res[c].token);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_held_q <= '0;
+      tokens_held_q  <= '0;
+      stopped_q      <= 1'b0;
+    end else if (ctrl.phase_start) begin
+      records_held_q <= records_taken;
+      tokens_held_q  <= tokens_taken;
+      stopped_q      <= 1'b0;
+    end else begin
+      records_held_q <= records_held_q + records_taken - HeldW'(emitted);
+      tokens_held_q  <= tokens_held_q + tokens_taken - (batch_closed ? HeldW'(Channels) : '0);
+      if (ctrl.stop) begin
+        stopped_q <= 1'b1;
+      end
+    end
+  end
+
+  a_idle_no_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle && !stopped_q |-> records_held_q == '0 && tokens_held_q == '0);
+
   for (genvar t = 0; t < NumTags; t++) begin : g_tag_assert
     a_token_count_max :
     assert property (@(posedge clk) disable iff (!rst_n) token_count_q[t] <= AllTokens);
