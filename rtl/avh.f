@@ -2,6 +2,9 @@ avh_pkg.sv
 common/avh_reset_sync.sv
 common/avh_fifo.sv
 common/avh_skid.sv
+common/avh_reg_slice.sv
+common/avh_axi_slice.sv
+common/avh_lite_slice.sv
 common/avh_rr_arb.sv
 common/avh_free_pick.sv
 common/avh_ram_1p.sv

@@ -236,25 +236,46 @@ module avh_channel
   assign queue_out_ready = res_skid_ready;
 
   // PORT MUX
-  logic port_quiet;
+  axi_req_t mux_axi_req;
+  axi_rsp_t mux_axi_rsp;
+  logic     port_quiet;
+  logic     slice_empty;
 
   avh_port_mux #(
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) u_port_mux (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .phase    (ctrl.phase),
-      .build_req(build_axi_req),
-      .build_rsp(build_axi_rsp),
-      .probe_req(probe_axi_req),
-      .probe_rsp(probe_axi_rsp),
-      .port_req (axi_req),
-      .port_rsp (axi_rsp),
-      .quiet    (port_quiet)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .phase      (ctrl.phase),
+      .build_req  (build_axi_req),
+      .build_rsp  (build_axi_rsp),
+      .probe_req  (probe_axi_req),
+      .probe_rsp  (probe_axi_rsp),
+      .port_req   (mux_axi_req),
+      .port_rsp   (mux_axi_rsp),
+      .slice_empty(slice_empty),
+      .quiet      (port_quiet)
   );
 
-  assign idle = build_idle && probe_idle && (queue_count == '0) && !res_valid && port_quiet;
+  // PORT SLICES
+  // R and B enter flops before any logic, and AR, AW, W, RREADY and BREADY
+  // leave from flops. Drains, stops and owner changes wait for them to empty.
+  avh_axi_slice #(
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_port_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .inner_req(mux_axi_req),
+      .inner_rsp(mux_axi_rsp),
+      .port_req (axi_req),
+      .port_rsp (axi_rsp),
+      .empty    (slice_empty)
+  );
+
+  assign idle = build_idle && probe_idle && (queue_count == '0) && !res_valid && port_quiet &&
+      slice_empty;
 
   // EVENTS
   // Every field is a count, so the two engines are summed field by field.

@@ -74,6 +74,28 @@ module avh_control
   logic         [    HalfW-1:0] counter_high     [NumJobCounters];
   logic                         counter_carry    [NumJobCounters];
 
+  // REGISTER PORT SLICE
+  lite_req_t csr_req;
+  lite_rsp_t csr_rsp;
+
+  // Register accesses take no part in drains and stops
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      lite_slice_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  avh_lite_slice #(
+      .lite_req_t(lite_req_t),
+      .lite_rsp_t(lite_rsp_t)
+  ) u_lite_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .port_req (s_axil_req),
+      .port_rsp (s_axil_rsp),
+      .inner_req(csr_req),
+      .inner_rsp(csr_rsp),
+      .empty    (lite_slice_empty)
+  );
+
   avh_csr #(
       .Cfg       (Cfg),
       .lite_req_t(lite_req_t),
@@ -81,8 +103,8 @@ module avh_control
   ) u_csr (
       .clk           (clk),
       .rst_n         (rst_n),
-      .s_axil_req    (s_axil_req),
-      .s_axil_rsp    (s_axil_rsp),
+      .s_axil_req    (csr_req),
+      .s_axil_rsp    (csr_rsp),
       .irq           (irq),
       .job           (job),
       .chan_cfg      (chan_cfg),

@@ -14,6 +14,7 @@ module avh_port_mux
     output axi_rsp_t   probe_rsp,
     output axi_req_t   port_req,
     input  axi_rsp_t   port_rsp,
+    input  logic       slice_empty,
     output logic       quiet
 );
 
@@ -47,19 +48,6 @@ module avh_port_mux
   logic                      r_last_take;
   logic                      b_take;
 
-  // RESPONSE ENABLE
-  // R and B are taken only once the synchronized reset has been released, as
-  // no port may accept a transfer in reset.
-  logic                      response_ready_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      response_ready_q <= 1'b0;
-    end else begin
-      response_ready_q <= 1'b1;
-    end
-  end
-
   // OWNER SELECT
   // The read address has an owner flag of its own: the probe engine reads its
   // address from a table, and the one flag of every port field would come too
@@ -67,19 +55,11 @@ module avh_port_mux
   always_comb begin
     port_req = (owner_q == OwnerProbe) ? probe_req : build_req;
     port_req.ar = (owner_ar_q == OwnerProbe) ? probe_req.ar : build_req.ar;
-    port_req.r_ready = port_req.r_ready && response_ready_q;
-    port_req.b_ready = port_req.b_ready && response_ready_q;
   end
 
   always_comb begin
     build_rsp = port_rsp;
     probe_rsp = port_rsp;
-    if (!response_ready_q) begin
-      build_rsp.r_valid = 1'b0;
-      build_rsp.b_valid = 1'b0;
-      probe_rsp.r_valid = 1'b0;
-      probe_rsp.b_valid = 1'b0;
-    end
     if (owner_q != OwnerBuild) begin
       build_rsp.aw_ready = 1'b0;
       build_rsp.w_ready  = 1'b0;
@@ -122,11 +102,13 @@ module avh_port_mux
 
   // QUIET AND OWNER CHANGE
   // A transaction counts from its first VALID, so a raised VALID keeps the port busy.
+  // Transfers in the port slices are counted as outstanding too, and the
+  // switch still waits for the slices to empty.
   assign build_valid = build_req.ar_valid || build_req.aw_valid || build_req.w_valid;
   assign probe_valid = probe_req.ar_valid || probe_req.aw_valid || probe_req.w_valid;
   assign port_valid = port_req.ar_valid || port_req.aw_valid || port_req.w_valid;
   assign port_busy = port_valid || (reads_q != '0) || (writes_q != '0) ||
-      (write_data_q != '0) || write_burst_q;
+      (write_data_q != '0) || write_burst_q || !slice_empty;
   assign quiet = !build_valid && !probe_valid && !port_busy;
 
   assign owner_target = (phase == PhaseProbe) ? OwnerProbe : OwnerBuild;
@@ -187,6 +169,12 @@ module avh_port_mux
   assert property (@(posedge clk) disable iff (!rst_n) !owner_switch |=> $stable(owner_q));
   a_switch_idle :
   assert property (@(posedge clk) disable iff (!rst_n) owner_switch |-> !port_busy);
+  a_switch_slice_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_switch |-> slice_empty);
+  a_slice_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !slice_empty |-> port_valid || (reads_q != '0) || (writes_q != '0) ||
+      (write_data_q != '0) || write_burst_q);
 
   a_reads_max :
   assert property (@(posedge clk) disable iff (!rst_n) reads_q <= MaxOutstanding);

@@ -386,10 +386,26 @@ module avh_result_collector
     assign m_axis_tkeep[lane*LaneKeepW+:LaneKeepW] = {LaneKeepW{out_q.keep[lane]}};
   end
 
-  assign batch_closed = out_take && out_q.last && !out_q.aborted;
-  assign emitted = out_take ? out_q.records : '0;
+  // TAKEN BEATS
+  // Registered, so m_axis_tready reaches no adder of the ingress or the counters
+  logic                    batch_closed_q;
+  logic [RecordCountW-1:0] emitted_q;
 
-  assign idle = !stage_valid && (tag_pending == '0) && !out_valid_q && !skid_valid_q && !stop_start;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_closed_q <= 1'b0;
+      emitted_q      <= '0;
+    end else begin
+      batch_closed_q <= out_take && out_q.last && !out_q.aborted;
+      emitted_q      <= out_take ? out_q.records : '0;
+    end
+  end
+
+  assign batch_closed = batch_closed_q;
+  assign emitted = emitted_q;
+
+  assign idle = !stage_valid && (tag_pending == '0) && !out_valid_q && !skid_valid_q &&
+      !stop_start && !batch_closed_q && (emitted_q == '0);
 
   // ASSERTIONS
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use
@@ -430,7 +446,14 @@ module avh_result_collector
     stop_start |=> (out_valid_q && out_q.aborted) || (skid_valid_q && skid_q.aborted));
   a_batch_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    batch_closed |-> m_axis_tvalid && m_axis_tready && m_axis_tlast);
+    batch_closed |-> $past(
+      m_axis_tvalid && m_axis_tready && m_axis_tlast
+  ));
+  a_emitted_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (emitted != '0) |-> $past(
+      m_axis_tvalid && m_axis_tready && !m_axis_tlast
+  ));
   a_token_open_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
     token_update |-> !tag_complete_q[token_q.tag]);
