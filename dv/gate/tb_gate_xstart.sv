@@ -11,7 +11,7 @@ module tb_gate_xstart;
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned AfterCycles = 200;
   localparam int unsigned ReadTimeout = 16;
-  localparam int unsigned LiteFirstEdge = 3;  // s_axil takes a transfer by then
+  localparam int unsigned LiteFirstEdge = 4;  // s_axil takes a transfer by then
   localparam int unsigned MaxReports = 20;
   localparam logic [LiteDataW-1:0] IdValue = 32'h4156_4831;
   localparam int unsigned CapChannelsLsb = 0;

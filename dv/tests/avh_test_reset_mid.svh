@@ -5,7 +5,7 @@ class avh_test_reset_mid extends avh_test_base;
     watchdog = 1_500_000;
   endfunction
 
-  // Reset once memory traffic is outstanding, then read ID from the first cycle after release; ARREADY by the third
+  // Reset once memory traffic is outstanding, then read ID from the first cycle after release; ARREADY by the fourth
   task reset_now(string where);
     bit [31:0] value;
     bit        ok;
@@ -19,7 +19,7 @@ class avh_test_reset_mid extends avh_test_base;
     if (!ok || value != TbIdValue)
       tb_error($sformatf("ID read in the first cycle after reset: %h (ok %0d), expected %h", value, ok, TbIdValue));
     tb_info($sformatf("first register read after reset: ARREADY after %0d cycle(s)", env.lite.last_wait));
-    if (env.lite.last_wait > 3)
+    if (env.lite.last_wait > 4)
       tb_error($sformatf("register port took %0d cycles to accept after reset", env.lite.last_wait));
     env.cycles(50);
     if (!env.memory_idle()) tb_error("memory transactions after reset");

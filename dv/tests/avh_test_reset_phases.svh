@@ -164,8 +164,8 @@ class avh_test_reset_phases extends avh_test_base;
     end
     tb_info($sformatf("after the reset in the %0s: %0s accepted in cycle %0d after release", what,
                       write_first ? "INT_ENABLE write" : "ID read", env.lite.last_wait));
-    if (!ok || env.lite.last_wait < 1 || env.lite.last_wait > 3)
-      tb_error($sformatf("register %0s from the first cycle after reset: done %0d, accepted in cycle %0d, limit 3",
+    if (!ok || env.lite.last_wait < 1 || env.lite.last_wait > 4)
+      tb_error($sformatf("register %0s from the first cycle after reset: done %0d, accepted in cycle %0d, limit 4",
                          write_first ? "write" : "read", ok, env.lite.last_wait));
 
     // The beat waits through the idle state

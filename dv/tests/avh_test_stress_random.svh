@@ -563,7 +563,7 @@ class avh_test_stress_random extends avh_test_base;
           $sformatf(
           "ID read in the first cycle after reset: %h (ok %0d), expected %h", value, ok, TbIdValue
           ));
-    if (env.lite.last_wait > 3)
+    if (env.lite.last_wait > 4)
       tb_error($sformatf("register port took %0d cycles to accept after reset", env.lite.last_wait
                ));
     env.cycles(20);

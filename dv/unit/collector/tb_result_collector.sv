@@ -206,6 +206,9 @@ module tb_result_collector;
   endfunction
 
   // STREAM MONITOR AND CHANNEL QUEUES
+  bit closed_q;  // batch_closed expected in this cycle
+  int lanes_q;  // emitted expected in this cycle
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < Channels; c++) begin
@@ -214,9 +217,12 @@ module tb_result_collector;
         in_res[c]   <= '0;
       end
       stall_q = 0;
+      closed_q = 0;
+      lanes_q = 0;
       m_axis_tready <= 1'b1;
     end else begin
       bit take;
+      bit closed;
       int lanes;
 
       // Presented beats hold until taken
@@ -232,15 +238,16 @@ module tb_result_collector;
       stall_keep = m_axis_tkeep;
       stall_last = m_axis_tlast;
 
+      // Both follow the handshake by one cycle
       take = m_axis_tvalid && m_axis_tready;
       lanes = take && !m_axis_tlast ? lane_count(m_axis_tkeep) : 0;
-      if (int'(emitted) != lanes) fail($sformatf("emitted %0d for %0d lanes", emitted, lanes));
+      if (int'(emitted) != lanes_q) fail($sformatf("emitted %0d for %0d lanes", emitted, lanes_q));
+      if (batch_closed !== closed_q) fail("batch_closed does not match the beat taken");
+      closed = 0;
 
       if (take && abort_expected) begin
         // An end marker kept across the stop still closes its batch
-        if (batch_closed !== (kept_pending && m_axis_tlast)) begin
-          fail("batch_closed does not match the beat taken after the stop");
-        end
+        closed = kept_pending && m_axis_tlast;
         if (kept_pending) begin
           if (m_axis_tdata !== kept_data) fail("beat after the stop is not the kept one");
           kept_pending = 0;
@@ -254,14 +261,12 @@ module tb_result_collector;
           aborts_total++;
         end
       end else if (take) begin
-        if (batch_closed !== (m_axis_tlast && m_axis_tdata[FlagsLsb] == 1'b0)) begin
-          fail("batch_closed does not match the beat taken");
-        end
+        closed = m_axis_tlast && m_axis_tdata[FlagsLsb] == 1'b0;
         if (m_axis_tlast && m_axis_tdata[FlagsLsb]) fail("abort marker without a stop");
         check_beat(m_axis_tdata, m_axis_tkeep, m_axis_tlast);
-      end else if (batch_closed) begin
-        fail("batch_closed without a beat taken");
       end
+      closed_q = closed;
+      lanes_q  = lanes;
 
       // Idle must be low while anything taken from the queues is still inside
       if (idle && (inside_records != 0 || inside_tokens != 0 || abort_expected)) begin

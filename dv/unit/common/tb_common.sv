@@ -1,4 +1,4 @@
-// Self-checking test of the FIFO, skid buffer, arbiter and RAM wrappers.
+// Self-checking test of the FIFO, skid buffer, register slice, arbiter and RAM wrappers.
 module tb_common;
 
   localparam int unsigned FifoDepth = 5;
@@ -112,6 +112,29 @@ module tb_common;
       .out_valid(skid_out_valid),
       .out_data (skid_out_data),
       .out_ready(skid_out_ready)
+  );
+
+  // REGISTER SLICE
+  logic  slice_in_valid = 1'b0;
+  data_t slice_in_data = '0;
+  logic  slice_in_ready;
+  logic  slice_out_valid;
+  data_t slice_out_data;
+  logic  slice_out_ready = 1'b0;
+  logic  slice_empty;
+
+  avh_reg_slice #(
+      .T(data_t)
+  ) u_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (slice_in_valid),
+      .in_data  (slice_in_data),
+      .in_ready (slice_in_ready),
+      .out_valid(slice_out_valid),
+      .out_data (slice_out_data),
+      .out_ready(slice_out_ready),
+      .empty    (slice_empty)
   );
 
   // ARBITER
@@ -332,6 +355,40 @@ module tb_common;
     skid_flush     = 1'b0;
   endtask
 
+  // REGISTER SLICE TEST (also checks full throughput)
+  task automatic test_slice();
+    data_t       model          [$];
+    data_t       next_data = '0;
+    int unsigned streak = 0;
+    for (int unsigned i = 0; i < Cycles; i++) begin
+      @(negedge clk);
+      if (slice_out_valid !== (unsigned'(model.size()) != 0)) fail("slice out_valid");
+      if (slice_in_ready !== (unsigned'(model.size()) < 2)) fail("slice in_ready");
+      if (slice_empty !== (model.size() == 0)) fail("slice empty");
+      if (slice_out_valid && slice_out_data !== model[0]) begin
+        fail($sformatf("slice data %h, expected %h", slice_out_data, model[0]));
+      end
+      slice_in_valid  = (i % 500 < 250) ? 1'b1 : ($urandom_range(1) == 0);
+      slice_in_data   = slice_in_valid ? next_data : data_t'($urandom);
+      slice_out_ready = (i % 500 < 250) ? (i % 500 > 20) : ($urandom_range(1) == 0);
+      @(posedge clk);
+      if (slice_out_valid && slice_out_ready) void'(model.pop_front());
+      if (slice_in_valid && slice_in_ready) begin
+        model.push_back(slice_in_data);
+        next_data++;
+      end
+      streak = (slice_in_valid && slice_in_ready && slice_out_valid && slice_out_ready) ?
+          streak + 1 : 0;
+      if (i % 500 == 249 && streak < 200) fail("slice lost throughput");
+    end
+    @(negedge clk);
+    slice_in_valid  = 1'b0;
+    slice_out_ready = 1'b1;
+    repeat (2) @(negedge clk);
+    if (!slice_empty) fail("slice not empty after draining");
+    slice_out_ready = 1'b0;
+  endtask
+
   // ARBITER TEST against a pointer model
   task automatic test_arb();
     int unsigned pointer = 0;
@@ -478,14 +535,20 @@ module tb_common;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     if (rst_sync_n !== 1'b0) fail("reset sync released during reset");
+    slice_in_valid = 1'b1;
     @(negedge clk);
+    if (slice_in_ready !== 1'b0 || slice_out_valid !== 1'b0) fail("slice handshake in reset");
     rst_n = 1'b1;
+    if (slice_in_ready !== 1'b0) fail("slice ready before the first edge after reset");
+    slice_in_valid = 1'b0;
     @(negedge clk);
+    if (slice_in_ready !== 1'b1) fail("slice ready low after the first edge after reset");
     if (rst_sync_n !== 1'b0) fail("reset sync released after one edge");
     @(negedge clk);
     if (rst_sync_n !== 1'b1) fail("reset sync not released after two edges");
     test_fifo();
     test_skid();
+    test_slice();
     test_arb();
     test_ram_1p();
     test_ram_1r1w();

@@ -1,4 +1,6 @@
 ../../../rtl/avh_pkg.sv
+../../../rtl/common/avh_reg_slice.sv
+../../../rtl/common/avh_lite_slice.sv
 ../../../rtl/avh_job_counters.sv
 ../../../rtl/avh_err_capture.sv
 ../../../rtl/avh_csr.sv

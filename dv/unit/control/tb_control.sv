@@ -511,11 +511,18 @@ module tb_control;
         end
       end
     end
+    // The register port slice raises its readies at the first edge after release
     rst_n = 1'b1;
     #1;
     for (int u = 0; u < Units; u++) begin
+      if (vbus[u].rsp.aw_ready || vbus[u].rsp.w_ready || vbus[u].rsp.ar_ready) begin
+        fail($sformatf("unit %0d ready before the first edge after reset", u));
+      end
+    end
+    tick();
+    for (int u = 0; u < Units; u++) begin
       if (!(vbus[u].rsp.aw_ready && vbus[u].rsp.w_ready && vbus[u].rsp.ar_ready)) begin
-        fail($sformatf("unit %0d not ready in the first cycle after reset", u));
+        fail($sformatf("unit %0d not ready in the second cycle after reset", u));
       end
     end
     tick();
