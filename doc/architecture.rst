@@ -12,7 +12,8 @@ The block has one clock (``clk``) and one reset, released through
                          +---------------------------------------+
                          v   (one per channel)
                      avh_channel: avh_build_engine, avh_probe_engine,
-                                  bucket RAM, port mux, result queue -> m_axi[c]
+                                  bucket RAM, port mux, port slices,
+                                  result queue -> m_axi[c]
                          |
    m_axis <- avh_result_collector <-+
    s_axil -> avh_control (state machine, registers, counters, errors) -> irq
@@ -20,6 +21,37 @@ The block has one clock (``clk``) and one reset, released through
 The predicate and Bloom units sit in the default build only. Units in brackets
 are absent from the reduced build, where the ingress feeds the router
 directly.
+
+Port registers
+--------------
+
+The memory ports, the register port and the result stream are registered, so
+their input and output delays meet only flops.
+
+- ``avh_reg_slice`` is a two-entry skid register with ``in_ready`` from its
+  own flop, low in reset and rising at the first edge after release. The input
+  side loads the skid entry whenever it is free, so input data reaches a flop
+  with no select in between. It passes one transfer per cycle and exports
+  ``empty``.
+- ``avh_axi_slice`` puts one slice on each of the five channels of a memory
+  port, between the port mux and ``m_axi[c]``. ``avh_lite_slice`` does the
+  same for ``s_axil`` in front of the register file.
+- ``s_axis`` has no slice. A beat is accepted at its handshake, and drains,
+  stops and the limit of 16 open batches are defined by that acceptance. A
+  skid register would take up to two beats that the ingress cannot accept
+  yet, and a drain could then end with them inside, so they would join the
+  next phase. A registered ``s_axis_tready`` would have to be decided one
+  cycle ahead, from the next control state and from the batch state after
+  the beat of the current cycle, so the port inputs would still reach logic
+  ahead of that flop.
+- ``m_axis`` already leaves the collector's output register. ``m_axis_tready``
+  goes only to the enables of that register and its skid entry and to two
+  flops that hold ``batch_closed`` and ``emitted`` for one cycle.
+
+Each memory port slice adds one cycle in each direction, and the register
+port slice one cycle to each channel. The slices hold the readies they drive,
+``RREADY`` and ``BREADY`` included, low until one cycle after the
+synchronized release.
 
 Control to datapath
 -------------------
@@ -142,17 +174,19 @@ A channel holds one build engine, one probe engine, the bucket RAM (two
 one-port 64 x 256 macros, one per bucket beat, read latency one cycle), the
 result queue and the port mux. The entry, its RAM word and its AXI ID have the
 same number. The mux gives the AXI port, the RAM and the input to the engine
-named by ``ctrl.phase``. The owner changes only while both engines are idle
-and no ``VALID`` is raised. While ``stop`` is high, input entries are taken and
-dropped.
+named by ``ctrl.phase``. The owner changes only while both engines are idle,
+no ``VALID`` is raised, no transaction is outstanding and the port slices are
+empty. Every transfer in a slice is already counted by the mux as outstanding,
+and an assertion checks this. While ``stop`` is high, input entries are taken
+and dropped.
 
 A two-entry register stage sits between the result queue and the collector
 to shorten the collector's pick path. It adds one cycle of result latency and
 is flushed by ``stop``.
 
 A channel is ``idle`` when both engines are idle, the result queue and the
-register stage after it are empty and no AXI transaction is outstanding or
-presented. An engine is idle when no
+register stage after it are empty, no AXI transaction is outstanding or
+presented and the port slices are empty. An engine is idle when no
 entry is in use, no tuple is pending, no bucket image awaits write-back and no
 done token is owed.
 
@@ -252,8 +286,10 @@ Result collector
 The collector takes up to four records per cycle from up to four result queues
 with rotating priority and packs them into one output beat. Done tokens are
 summed per tag. When all ``C`` tokens of the next expected tag are in, its end
-marker is sent after the records already taken. ``batch_closed`` pulses when
-an end marker (not an abort marker) is taken on ``m_axis``. After ``stop``
+marker is sent after the records already taken. ``batch_closed`` pulses in the
+cycle after an end marker (not an abort marker) is taken on ``m_axis``, and
+``emitted`` gives the records of a taken beat one cycle late in the same way.
+The collector is not idle while either is pending. After ``stop``
 the collector sends one abort marker behind any presented beat. The collector
 is idle only once both have been taken, and control refuses a start until
 then, so a beat of a stopped job never closes a batch of the next one.
@@ -261,8 +297,8 @@ then, so a beat of a stopped job never closes a batch of the next one.
 Control
 -------
 
-Control holds the AXI4-Lite subordinate, the register file, the job
-descriptor, the state machine, error capture and the job counters. A drain
+Control holds the AXI4-Lite subordinate behind its port slice, the register
+file, the job descriptor, the state machine, error capture and the job counters. A drain
 completes when the ingress, the predicate, the Bloom unit, the router and
 every channel are idle, the collector is idle and no batch is open. A stop
 completes when the ingress, the predicate, the Bloom unit, the router and

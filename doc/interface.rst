@@ -796,9 +796,12 @@ not used. Each port has at most 64 reads and 64 writes outstanding, and the
 ID of a transaction is the number of the engine entry that issued it. Write
 data follows address order and may be presented before ``AWREADY``. Responses
 may arrive in any order across IDs, and read beats of different IDs may be
-interleaved. The block keeps ``RREADY`` and ``BREADY`` low only for short
-internal conflicts, and, in the probe phase, while the result stream is
-stalled.
+interleaved. Every channel of a port has a two-entry register at the port (see
+`Registered ports`_), so each direction adds one cycle to a transaction. The
+block keeps ``RREADY`` and ``BREADY`` low only while two responses wait in
+that register, which happens for short internal conflicts and, in the probe
+phase, while the result stream is stalled. Both are also low in reset (see
+`Reset`_).
 
 A transaction counts as outstanding from the first cycle its ``ARVALID``,
 ``AWVALID`` or ``WVALID`` is raised until its last response beat is taken.
@@ -812,6 +815,36 @@ Reset
 ``rst_n`` clears all control state. Memory contents are not touched. While
 ``rst_n`` is low, and until its release has passed the internal synchronizer,
 no port accepts a transfer and no ``VALID`` is driven. The synchronizer has
-two stages, and ``s_axil`` takes a transfer at the latest in the third cycle
-after ``rst_n`` rises. RAM contents inside the block are not
+two stages, and every ``READY`` driven by the block rises one cycle after the
+synchronized release, so ``s_axil`` takes a transfer at the latest in the
+fourth cycle after ``rst_n`` rises. RAM contents inside the block are not
 reset and are never read before being written.
+
+Registered ports
+----------------
+
+Every port except ``clk``, ``rst_n`` and ``s_axis`` starts or ends at a flop
+inside the block. An input passes at most the enable or data select of the
+flops it reaches, and an output leaves a flop with no logic after it (one
+flop may drive several port bits, as a ``tkeep`` bit does for its 16 bytes).
+The registered ports pass one transfer per cycle.
+
+``s_axis`` is not registered. A beat is accepted in the cycle of its
+handshake, so ``s_axis_tready`` is driven through logic and the input reaches
+logic before a flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - register at the port
+     - added latency
+   * - ``m_axis``
+     - output register with a skid entry, ``tready`` goes to flops only
+     - none
+   * - ``s_axil``
+     - two-entry register on each of the five channels
+     - one cycle per channel, so two cycles for a read or a write
+   * - ``m_axi[c]``
+     - two-entry register on each of the five channels
+     - one cycle per channel, so two cycles for a read or a write

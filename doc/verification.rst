@@ -142,7 +142,7 @@ table.
    * - ``reset_mid``
      - reset in the build phase and in the probe phase with traffic
        outstanding, an ID read presented in the first cycle after each
-       release and taken by the third, then a clean join on fresh tables;
+       release and taken by the fourth, then a clean join on fresh tables;
        with the filter, a reset in the clear state and a reset that drops
        a valid filter
      -
@@ -292,7 +292,7 @@ table.
      - reset in the build phase, the probe phase, a drain held by the
        result stream and a stop held by the memory readies, in random
        order. After each release an ID read or an ``INT_ENABLE`` write is
-       presented from the first cycle and must be accepted by the third,
+       presented from the first cycle and must be accepted by the fourth,
        and the next build's first beat is presented from the first cycle
        and must not be taken before ``start_build``. Every register
        listed with a reset value is read back. Then a full join
@@ -371,7 +371,7 @@ table.
      - the block at the layout size from unknown state (four-state, the RAM
        contents included): every control output known in and after reset,
        every ``VALID`` and ``READY`` low in reset, an ID read accepted by the
-       third cycle after release. The same bench runs on the gate-level
+       fourth cycle after release. The same bench runs on the gate-level
        netlist in ``make pnr``
      - E5
    * - ``perf_build``
