@@ -8,6 +8,7 @@ class avh_test_bloom_no_fn extends avh_test_base;
   // Build with the filter on; with queue_early the beats wait at the input through the Bloom clear
   task filtered_build(avh_tb_job job, tb_tuple_t tuples[$], bit queue_early);
     int unsigned state;
+    longint unsigned beats;
     if (!queue_early) begin
       env.start_build(job);
       send_build_batches(tuples, 150);
@@ -21,10 +22,13 @@ class avh_test_bloom_no_fn extends avh_test_base;
     send_build_batches(tuples, 150);
     env.cycles(20);
     if (env.source.beats_accepted != 0) tb_error("beats taken in the idle state");
+    // A read that still sees the clear state says nothing of beats taken after it was issued
     env.command_to(TbCmdStartBuild, TbStClear, TbStBuild);
+    beats = env.source.beats_accepted;
     env.read_state(state);
     while (state == TbStClear) begin
-      if (env.source.beats_accepted != 0) tb_error("beats taken while the Bloom clear runs");
+      if (beats != 0) tb_error("beats taken while the Bloom clear runs");
+      beats = env.source.beats_accepted;
       env.read_state(state);
     end
     if (state != TbStBuild) tb_error($sformatf("state %0d after the Bloom clear, expected build", state));
