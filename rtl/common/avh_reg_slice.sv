@@ -64,8 +64,9 @@ module avh_reg_slice #(
   // ASSERTIONS
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use
   /* verilator lint_off SYNCASYNCNET */
+  // A reset that is low from time zero acts only at the first edge in simulation
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !in_ready && !out_valid);
   a_ready_skid_free :
   assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> !skid_valid_q);
   a_skid_needs_out :
