@@ -23,8 +23,13 @@ SIM_RUN = $(POPPY) sim -F $(1) --top $(2) --seed $(3) \
   test $$status -eq 0 && grep -q '^PASS ' $(4)
 
 # The same run as a template for the regression script, which fills in the
-# fields in braces and checks the PASS line itself.
-SIM_TEMPLATE = $(POPPY) sim -F {flist} --top {top} --seed {seed} {defines} {args} {extra}
+# fields in braces and checks the PASS line itself. The script runs many tests
+# at once, so each simulates on SIM_THREADS threads. Poppy takes eight by
+# default, and eight-thread runs side by side took more CPU time and longer
+# than one-thread runs.
+SIM_THREADS ?= 1
+SIM_TEMPLATE = $(POPPY) sim --threads $(SIM_THREADS) -F {flist} --top {top} --seed {seed} \
+  {defines} {args} {extra}
 
 # Compile and elaborate only, with the same fields, to tell a build error from
 # a failing test.
