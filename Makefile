@@ -51,16 +51,20 @@ elab:
 	done
 
 # TESTS
+# The tests matching TEST_FIRST start first, in that order, because they run
+# longest.
+TEST_FIRST ?= perf_ stress_random bloom_anti_flood error_random abort_sweep abort_ready_low
+
 test:
 	@mkdir -p $(BUILD)/test
 	python3 dv/regress.py --list dv/tests/regress.list --out $(BUILD)/test \
-	  --jobs $(JOBS) --template '$(SIM_TEMPLATE)' \
+	  --jobs $(JOBS) --template '$(SIM_TEMPLATE)' --first '$(TEST_FIRST)' \
 	  --randinit-template '$(call SIM_RANDOM_INIT,{module},{seed})'
 
 test-quick:
 	@mkdir -p $(BUILD)/test
 	python3 dv/regress.py --list dv/tests/regress.list --out $(BUILD)/test \
-	  --jobs $(JOBS) --template '$(SIM_TEMPLATE)' --only '$(ONLY)' \
+	  --jobs $(JOBS) --template '$(SIM_TEMPLATE)' --only '$(ONLY)' --first '$(TEST_FIRST)' \
 	  --randinit-template '$(call SIM_RANDOM_INIT,{module},{seed})'
 
 ci: lint elab test

@@ -70,6 +70,16 @@ def run_one(test, template, outdir, timeout, randinit_template):
     return tag, bool(passed), status, elapsed, perf, log_path, test.get("known", "")
 
 
+def order(tests, patterns):
+    """Tests matching the earliest pattern first, otherwise in list order."""
+    def rank(test):
+        for index, pattern in enumerate(patterns):
+            if re.search(pattern, test["name"]):
+                return index
+        return len(patterns)
+    return sorted(tests, key=rank)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True)
@@ -80,6 +90,8 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--timeout", type=int, default=3000)
     parser.add_argument("--randinit-template", default="")
+    parser.add_argument("--first", default="",
+                        help="name patterns, separated by spaces, of the tests to start first, in that order")
     options = parser.parse_args()
 
     tests = parse_list(options.list, options.builds.split(","))
@@ -88,6 +100,8 @@ def main():
         tests = [test for test in tests if pattern.search(test["name"])]
     if not tests:
         sys.exit("no test selected")
+    tests = order(tests, options.first.split())
+    start = time.time()
 
     failed = known = passed = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
@@ -110,7 +124,7 @@ def main():
             sys.stdout.flush()
     if known:
         print(f"{known} known issues failed as listed")
-    print(f"{passed} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed, wall time {time.time() - start:.0f} s")
     sys.exit(1 if failed else 0)
 
 
