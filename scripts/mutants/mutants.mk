@@ -2,11 +2,15 @@
 # Each mutant of mutants.tsv is applied to a copy of the tree and run against
 # its catching tests. A survivor that is not waived, a build error or a
 # time-out fails the target.
+# Mutants caught by the longest tests start first.
+MUTANT_FIRST ?= probe_err_count error_random tb_probe_engine tb_build_engine
+
 .PHONY: mutants mutants-equiv
 mutants: mutants-equiv
 	@mkdir -p $(BUILD)/mutants
 	python3 scripts/mutants/run_all.py --out $(BUILD)/mutants --jobs $(JOBS) \
-	  --template '$(SIM_TEMPLATE)' --elab-template '$(SIM_ELAB_TEMPLATE)'
+	  --template '$(SIM_TEMPLATE)' --elab-template '$(SIM_ELAB_TEMPLATE)' \
+	  --first '$(MUTANT_FIRST)'
 
 # Waived mutants proved equivalent to the design
 MUTANTS_EQUIV := m18

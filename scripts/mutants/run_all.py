@@ -4,9 +4,11 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shlex
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -36,10 +38,11 @@ def run_row(row, options):
             "--template", options.template]
     command = ["bash", os.path.join(HERE, "run.sh"), row["id"], options.out,
                "--build", build_command(tests, options), "--"] + test
+    start = time.time()
     result = subprocess.run(command, capture_output=True, text=True)
     words = result.stdout.split()
     outcome = words[-1] if result.returncode == 0 and words else "error"
-    return row, outcome, result.stdout.strip() + result.stderr.strip()
+    return row, outcome, result.stdout.strip() + result.stderr.strip(), time.time() - start
 
 
 def main():
@@ -49,6 +52,8 @@ def main():
     parser.add_argument("--elab-template", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--first", default="",
+                        help="catching test patterns, separated by spaces, whose mutants start first")
     options = parser.parse_args()
     options.out = os.path.abspath(options.out)
 
@@ -58,10 +63,20 @@ def main():
     if missing:
         sys.exit(f"no catching test named for {' '.join(missing)}")
 
+    # Long runs first, so the pool does not end on one of them alone
+    patterns = options.first.split()
+
+    def rank(row):
+        for index, pattern in enumerate(patterns):
+            if re.search(pattern, row["catching_test"]):
+                return index
+        return len(patterns)
+
     survivors, waived, broken = [], [], []
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        for row, outcome, text in pool.map(lambda row: run_row(row, options), rows):
-            print(f"{row['id']} {row['unit']:<13} {outcome:<11} {row['file']}:{row['line']}")
+        for row, outcome, text, elapsed in pool.map(lambda row: run_row(row, options), sorted(rows, key=rank)):
+            print(f"{row['id']} {row['unit']:<13} {outcome:<11} {row['file']}:{row['line']} ({elapsed:.0f} s)")
             if outcome == "killed":
                 continue
             if outcome == "survived" and row.get("waiver"):
@@ -73,7 +88,7 @@ def main():
                 print("  " + text.replace("\n", "\n  "))
     killed = len(rows) - len(survivors) - len(waived) - len(broken)
     print(f"{killed} killed, {len(waived)} waived, {len(survivors)} survived, "
-          f"{len(broken)} did not run, of {len(rows)}")
+          f"{len(broken)} did not run, of {len(rows)}, wall time {time.time() - start:.0f} s")
     if survivors or broken or len(waived) > MAX_WAIVED:
         sys.exit(1)
 
