@@ -24,9 +24,9 @@ SIM_RUN = $(POPPY) sim -F $(1) --top $(2) --seed $(3) \
 
 # The same run as a template for the regression script, which fills in the
 # fields in braces and checks the PASS line itself. The script runs many tests
-# at once, so each simulates on SIM_THREADS threads. Poppy takes eight by
-# default, and eight-thread runs side by side took more CPU time and longer
-# than one-thread runs.
+# at once, so each simulates on SIM_THREADS threads. Poppy's default, eight
+# threads on eight cores, took more CPU time and more wall time than one, on a
+# machine already busy with other runs.
 SIM_THREADS ?= 1
 SIM_TEMPLATE = $(POPPY) sim --threads $(SIM_THREADS) -F {flist} --top {top} --seed {seed} \
   {defines} {args} {extra}
