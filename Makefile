@@ -24,23 +24,30 @@ include scripts/mutants/mutants.mk
 all: lint elab test
 
 # LINT
+# One target per tool and top, so that make -j runs them side by side. Each
+# prints its log when it ends.
+LINT_VERILATOR := $(TOPS:%=lint-verilator-%)
+LINT_SLANG := $(TOPS:%=lint-slang-%)
+
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
+
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@mkdir -p $(BUILD)/lint
-	@for top in $(TOPS); do \
-	  echo "verilator lint $$top"; \
-	  verilator --lint-only -Wall -Wno-fatal --top-module $$top -F $(RTL_F) -F $(SIM_MODELS_F) \
-	    rtl/avh_lint.vlt >$(BUILD)/lint/$$top.log 2>&1; status=$$?; \
-	  cat $(BUILD)/lint/$$top.log; \
-	  if [ $$status -ne 0 ] || grep -qE '%(Warning|Error)' $(BUILD)/lint/$$top.log; then exit 1; fi; \
-	done
+lint-verilator: $(LINT_VERILATOR)
 
-lint-slang:
-	@for top in $(TOPS); do \
-	  echo "slang $$top"; \
-	  slang --top $$top -F $(RTL_F) -F $(SIM_MODELS_F) --error-limit=0 || exit 1; \
-	done
+lint-slang: $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@mkdir -p $(BUILD)/lint
+	@verilator --lint-only -Wall -Wno-fatal --top-module $* -F $(RTL_F) -F $(SIM_MODELS_F) \
+	  rtl/avh_lint.vlt >$(BUILD)/lint/$*.log 2>&1; status=$$?; \
+	echo "verilator lint $*"; cat $(BUILD)/lint/$*.log; \
+	if [ $$status -ne 0 ] || grep -qE '%(Warning|Error)' $(BUILD)/lint/$*.log; then exit 1; fi
+
+$(LINT_SLANG): lint-slang-%:
+	@mkdir -p $(BUILD)/lint
+	@slang --top $* -F $(RTL_F) -F $(SIM_MODELS_F) --error-limit=0 >$(BUILD)/lint/slang-$*.log 2>&1; \
+	status=$$?; echo "slang $*"; cat $(BUILD)/lint/slang-$*.log; exit $$status
 
 # ELABORATION CHECK (latches, loops, undriven and multiply driven nets)
 elab:
