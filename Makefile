@@ -60,7 +60,7 @@ elab:
 # TESTS
 # The tests matching TEST_FIRST start first, in that order, because they run
 # longest.
-TEST_FIRST ?= perf_ stress_random bloom_anti_flood error_random abort_sweep abort_ready_low
+TEST_FIRST ?= perf_ stop_offsets probe_err_count stress_random bloom_anti_flood error_random abort_sweep abort_ready_low
 
 test:
 	@mkdir -p $(BUILD)/test

@@ -17,7 +17,7 @@ COV_REPORT := python3 dv/coverage_report.py
 
 # Runs matching these patterns start first, in this order, so the longest
 # ones do not finish alone at the end of the pool
-COV_FIRST ?= perf_ stress_random bloom_anti_flood error_random abort_sweep
+COV_FIRST ?= perf_ stop_offsets probe_err_count stress_random bloom_anti_flood error_random abort_sweep
 
 # Builds at a time. The two top builds compile with JOBS processes each and
 # the unit builds with two.
