@@ -343,14 +343,16 @@ table.
        memory model holds the error responses until no more reads come and
        then releases them together, with read beats interleaved or not.
        ``ERR_INFO`` must name one of the failed reads, and ``ERR_COUNT``
-       must equal the failed reads less one. Then 25 rounds with a looped
+       must equal the failed reads less one. Then 57 rounds with a looped
        chain in one channel and the other home buckets of that channel
        failing. In 8 the error responses are released around the last
-       overflow read the chain may take, and in 17 that read and the error
-       responses are released -8 to +8 cycles apart. ``ERR_COUNT`` must
-       equal the failed reads when the chain error came first. Otherwise it is the failed reads
-       less one, or the failed reads if the chain error was also raised
-       before the stop took effect
+       overflow read the chain may take. In 49 that read and the error
+       responses are released -8 to +40 cycles apart, one round per
+       offset, with the memory latency fixed and ports and sink always
+       ready. ``ERR_COUNT`` must equal the failed reads when the chain
+       error came first. Otherwise it is the failed reads less one, or the
+       failed reads if the chain error was also raised before the stop
+       took effect, because the specification does not fix that cycle
      -
    * - ``stop_offsets``
      - a table of 8 buckets per channel with chains, memory latency fixed

@@ -2,13 +2,16 @@
 class avh_test_probe_err_count extends avh_test_base;
   int unsigned rounds = 12;
   int unsigned loops = 8;
-  localparam int MaxGap = 8;
+  int          gap_low = -8;
+  int          gap_high = 40;
 
   function new(avh_tb_env env);
     super.new(env, "probe_err_count");
     watchdog = 1_500_000;
     void'($value$plusargs("ROUNDS=%d", rounds));
     void'($value$plusargs("LOOPS=%d", loops));
+    void'($value$plusargs("GAP_LOW=%d", gap_low));
+    void'($value$plusargs("GAP_HIGH=%d", gap_high));
   endfunction
 
   function bit [63:0] bucket_key(int unsigned channel, int unsigned index, int unsigned log2_buckets);
@@ -142,7 +145,12 @@ class avh_test_probe_err_count extends avh_test_base;
   // when it is raised before the stop takes effect, so ERR_COUNT is the
   // failed reads less one, or one more when the chain error was raised.
   // With timed set, the last overflow read of the loop and the failed reads
-  // are released gap cycles apart instead (negative: the failed reads first).
+  // are released gap cycles apart instead (negative: the failed reads first),
+  // with a fixed latency and every port and the result sink always ready.
+  // When ERR_INFO names the chain error, every failed read was reported with
+  // or after it, and ERR_COUNT must equal the failed reads. When it names a
+  // read error, the cycle the stop takes effect decides whether the chain
+  // error counts, and that cycle is not specified, so both counts pass.
   task loop_round(int unsigned round, bit timed = 0, int gap = 0);
     avh_tb_job       job;
     bit [63:0]       keys[$];
@@ -167,11 +175,15 @@ class avh_test_probe_err_count extends avh_test_base;
     bit              got_error;
     int unsigned     sent;
     int unsigned     low;
+    longint unsigned ok_at;
+    longint          first_err;
+    string           timing;
 
     env.knobs.lat_min = $urandom_range(8, 2);
-    env.knobs.lat_max = env.knobs.lat_min + $urandom_range(4, 0);
+    env.knobs.lat_max = env.knobs.lat_min + (timed ? 0 : $urandom_range(4, 0));
     env.knobs.set_ready();
     env.knobs.interleave = timed ? 1'b0 : round[0];
+    if (timed) env.sink.ready_pct = 100;
     ovf_buckets = $urandom_range(6, 2);
     job = small_job(TbJoinInner, 4, ovf_buckets);
     buckets = 1 << job.log2_buckets;
@@ -217,7 +229,8 @@ class avh_test_probe_err_count extends avh_test_base;
       @(negedge env.ctrl.clk);
       ok_lag = (gap < 0) ? -gap : 0;
       err_lag = (gap > 0) ? gap : 0;
-      env.ports[channel].ok_release_at = tb_cycle + 1 + ok_lag;
+      ok_at = tb_cycle + 1 + ok_lag;
+      env.ports[channel].ok_release_at = ok_at;
       env.ports[channel].err_release_at = tb_cycle + 1 + err_lag;
     end else begin
       release_hop = ovf_buckets - $urandom_range(ovf_buckets > 1 ? 1 : 0, 0);
@@ -234,14 +247,25 @@ class avh_test_probe_err_count extends avh_test_base;
     env.reg_read(TbRegErrCount, count);
     sent = env.errors_since_mark();
     low = (info[3:0] == TbErrChain) ? sent : sent - 1;
-    tb_info($sformatf("loop round %0d: channel %0d, %0d overflow buckets, release after hop %0d, gap %0d, ERR_INFO %h ERR_COUNT %0d, %0d failed reads",
-                      round, channel, ovf_buckets, release_hop - 1, timed ? gap : 0, info, count, sent));
+
+    // First failed read presented, counted from the release of the last hop
+    timing = "";
+    if (timed) begin
+      first_err = -1;
+      for (int i = env.error_mark[channel]; i < env.ports[channel].errors_sent.size(); i++)
+        if (first_err < 0 || env.ports[channel].errors_sent[i].cycle < first_err)
+          first_err = env.ports[channel].errors_sent[i].cycle;
+      timing = $sformatf(", gap %0d, first error at %0d", gap, (first_err < 0) ? first_err : first_err - longint'(ok_at));
+    end
+
+    tb_info($sformatf("loop round %0d: channel %0d, %0d overflow buckets, release after hop %0d%s, ERR_INFO %h ERR_COUNT %0d, %0d failed reads",
+                      round, channel, ovf_buckets, release_hop - 1, timing, info, count, sent));
     if (!info[31] || info[17:16] != TbPhaseProbe || info[11:8] != channel ||
         !(info[3:0] inside {TbErrChain, TbErrReadSlv, TbErrReadDec}))
       tb_error($sformatf("loop round %0d: ERR_INFO %h, expected a probe error of channel %0d", round, info, channel));
     if (count < low || count > sent)
-      tb_error($sformatf("loop round %0d: ERR_COUNT %0d, expected %0d to %0d (%0d failed reads and the chain error)",
-                         round, count, low, sent, sent));
+      tb_error($sformatf("loop round %0d, gap %0d: ERR_COUNT %0d, expected %0d to %0d (%0d failed reads and the chain error)",
+                         round, timed ? gap : 0, count, low, sent, sent));
     env.ports[channel].ok_release_at = 0;
     env.ports[channel].err_release_at = 0;
     env.mem.clear_errors();
@@ -252,6 +276,6 @@ class avh_test_probe_err_count extends avh_test_base;
     env.init();
     for (int r = 0; r < rounds; r++) run_round(r);
     for (int r = 0; r < loops; r++) loop_round(r);
-    for (int gap = -MaxGap; gap <= MaxGap; gap++) loop_round(loops + gap + MaxGap, 1, gap);
+    for (int gap = gap_low; gap <= gap_high; gap++) loop_round(loops + gap - gap_low, 1, gap);
   endtask
 endclass
