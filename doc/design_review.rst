@@ -5,8 +5,9 @@ The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan raised the
 cases D1 to D5. A review of the RTL against the specification raised E1 to
-E4, and the reset bench from unknown state found E5. E6 came from a reading
-of the drain and stop completion. Each row gives the case, its severity, what the design does
+E4, and the reset bench from unknown state found E5. E6 to E13 came from a
+review of the timing results, the drain and stop completion, the hash mix and
+the test and proof gaps. Each row gives the case, its severity, what the design does
 about it and the test or run that covers it. Test names are those of
 ``dv/tests/regress.list``, and every one of them passes in ``make test``.
 
@@ -176,7 +177,8 @@ about it and the test or run that covers it. Test names are those of
        although no port may accept a transfer before the synchronized reset
        is released.
      - medium
-     - The port mux holds both low until one cycle after the release.
+     - The memory port slices hold both low until one cycle after the
+       release, since their ready flops are reset low.
      - ``tb_gate_xstart``
    * - E6
      - A drain or stop completed after eight quiet samples in a row of the
@@ -193,3 +195,70 @@ about it and the test or run that covers it. Test names are those of
        on one such snapshot. The settle counter is removed.
      - ``drain/control.sby prove``, ``router/router.sby prove``, the
        completion assertions of the top in every top-level test, ``tb_control``
+   * - E7
+     - Memory responses reached deep logic before a flop, and memory port
+       outputs were driven through logic. The layout missed the clock by
+       52 ps from ``m_axi_rsp`` into the build write queue, and the synthesis
+       estimate by 41 ps from the probe engine's stop flag to a port output.
+     - medium
+     - Two-entry register slices on every memory port and on the register
+       port, with every ``READY`` leaving from a flop. The result stream's
+       ``TREADY`` reaches flops only. The slices are counted in the channel's
+       idle term and in the port owner switch. The tuple input is not
+       registered, as listed in the README.
+     - ``tb_common``, every top-level test, ``make pnr``
+   * - E8
+     - The probe buffer's matched flags were written from the walk's slot
+       compare through a 128-way decode and missed the clock by 9.2 ps at the
+       full size.
+     - medium
+     - The flags are written a cycle late from registers. The flag of the
+       probe in the emit stage is held in one flop, with a bypass for a set in
+       the same or the previous cycle.
+     - ``tb_probe_engine`` (directed read of a slot in the cycle after its
+       flag is set), ``make synth``
+   * - E9
+     - The architecture described the hash multiplies as ten 16x16 partial
+       products, while the RTL builds them from signed-digit rows.
+     - low
+     - The partial-product form was built twice and missed the clock in six
+       stages (-95.9 ps and -30.9 ps for the mix alone), against +66.0 ps for
+       the signed-digit form. The signed-digit form stays, and the
+       architecture and the README say so.
+     - ``tb_ingress``, ``make synth SYN_TOP=avh_hash_mix``
+   * - E10
+     - The throughput tests printed a missed target and still passed.
+     - medium
+     - A missed throughput target or Bloom read target fails its test.
+     - ``perf_build``, ``perf_probe``, ``perf_zipf``, ``perf_bloom``
+   * - E11
+     - No test counted ``ERR_COUNT`` exactly with probe reads failing
+       together, so a wrong sum of a channel's extra errors survived (mutant
+       m27). Mutant m18 was waived as equivalent by argument only.
+     - low
+     - ``probe_err_count`` releases failing probe reads of one or more
+       channels together and around a chain error and checks ``ERR_COUNT``
+       exactly. m27 still survives, as listed. m18 is proved equivalent.
+     - ``probe_err_count``, ``make mutants-equiv``
+   * - E12
+     - The top-level runs from a random start left control and the predicate
+       out. A reset already low at time zero reaches a unit's clears only at
+       the first clock edge in the simulator, where its in-reset assertions
+       sample the drawn state.
+     - low
+     - The testbench pulses the synchronized reset before the port reset
+       falls, so every unit is cleared before the first clock edge. Every unit
+       of the top starts from drawn state, and one run draws the whole block.
+     - ``smoke_randinit``, ``smoke_randinit_control``,
+       ``smoke_randinit_block``, ``inner_random_randinit``,
+       ``abort_sweep_randinit``
+   * - E13
+     - The build write-record count was proved to depth 10 only, and the
+       probe read bound proof could pass the 900 s limit of ``make formal``
+       on a loaded machine.
+     - low
+     - The record count is proved unbounded in two tasks. ``make formal``
+       proves the read bound for a memory latency of at most 2, and
+       ``make formal-slow`` keeps the proof at 4. The freeing bound is still
+       derived from two proofs, as listed.
+     - ``build/writes.sby records`` and ``count``, ``probe/probe.sby bound``
