@@ -289,10 +289,12 @@ summed per tag. When all ``C`` tokens of the next expected tag are in, its end
 marker is sent after the records already taken. ``batch_closed`` pulses in the
 cycle after an end marker (not an abort marker) is taken on ``m_axis``, and
 ``emitted`` gives the records of a taken beat one cycle late in the same way.
-The collector is not idle while either is pending. After ``stop``
-the collector sends one abort marker behind any presented beat. The collector
-is idle only once both have been taken, and control refuses a start until
-then, so a beat of a stopped job never closes a batch of the next one.
+The collector is not idle while either is pending.
+
+After ``stop`` the collector sends one abort marker behind any presented
+beat. The collector is idle only once the presented beat and the abort marker
+have both been taken, and control refuses a start until then, so a beat of a
+stopped job never closes a batch of the next one.
 
 Control
 -------
@@ -336,8 +338,8 @@ idle term without a flop of its own, or the snapshot would mix two cycles.
        its write stage, its rows or its skid register
    * - channel
      - both engines idle, the result queue and its skid register empty, no
-       ``VALID`` raised on the port and no read, write or write burst
-       outstanding
+       ``VALID`` raised on the port, no read, write or write burst
+       outstanding, and the port slices empty
    * - build engine
      - no valid entry, pending tuple, apply, compare or act stage, read
        address queued or presented, write record, owed done token, error
@@ -347,8 +349,8 @@ idle term without a flop of its own, or the snapshot would mix two cycles.
        stages empty, walk stages (dispatch, compare, emit, chain decision)
        empty, output queue empty, no owed done token, error waiting
    * - collector
-     - pick stage, token sums, output register and skid empty, and no abort
-       marker starting
+     - pick stage, token sums, output register and skid empty, no abort
+       marker starting, and no ``batch_closed`` or ``emitted`` pending
 
 A stop does not wait for the collector. Nothing can enter the block after
 the snapshot: the input is held, every outstanding transaction is counted in

@@ -147,7 +147,9 @@ order). Nothing else about order is guaranteed.
 ``s_axis_tready`` is low in reset, in the idle state, while a Bloom clear runs,
 while the input is held for a drain, and while 16 batches are open and the
 next beat would open another. A batch is open from the acceptance of its first
-beat until its end marker has been taken on the result stream. In the stopped
+beat through the cycle after its end marker is taken on the result stream.
+With 16 batches open, a beat that opens another is therefore taken two cycles
+after the handshake of an end marker at the earliest. In the stopped
 state (see `Stops`_) ``s_axis_tready`` is high and every beat is discarded.
 
 Hash
@@ -673,9 +675,10 @@ beats until the beat with ``tlast`` has been accepted, or stops at once when no
 batch is partly accepted. It then holds the input and waits until every
 accepted tuple has been processed, no memory transaction is outstanding and
 every end marker has been taken. ``phase_done`` is then set and the state
-becomes probe or idle, three cycles after the last of these conditions is
-met. A drain into the probe phase with ``bloom_en`` set sets
-``filter_valid``.
+becomes probe or idle. The block counts an end marker or a memory response
+one cycle after its handshake at the port, so this happens at the earliest
+four cycles after the last of them is taken. A drain into the probe phase
+with ``bloom_en`` set sets ``filter_valid``.
 
 .. list-table:: ``CONFIG_ERR`` causes
    :header-rows: 1
@@ -762,8 +765,8 @@ no end marker.
 
 The stop completes when no memory transaction is outstanding on any port, no
 ``VALID`` is raised on any port and every engine is empty. It does not wait for
-the result stream. The state becomes stopped and ``stop_done`` is set, three
-cycles after the last of these conditions is met.
+the result stream. The state becomes stopped and ``stop_done`` is set, at the
+earliest four cycles after the last memory response is taken at a port.
 
 In the stopped state the input is accepted and discarded, so that beats of the
 stopped job cannot enter the next one. Discarded beats are not checked. They
@@ -824,10 +827,11 @@ Registered ports
 ----------------
 
 Every port except ``clk``, ``rst_n`` and ``s_axis`` starts or ends at a flop
-inside the block. An input passes at most the enable or data select of the
-flops it reaches, and an output leaves a flop with no logic after it (one
-flop may drive several port bits, as a ``tkeep`` bit does for its 16 bytes).
-The registered ports pass one transfer per cycle.
+inside the block. An input passes only the handshake logic of the register
+it reaches (its enables, data select and valid and ready bits), and an output
+leaves a flop with no logic after it (one flop may drive several port bits,
+as a ``tkeep`` bit does for its 16 bytes). The registered ports pass one
+transfer per cycle.
 
 ``s_axis`` is not registered. A beat is accepted in the cycle of its
 handshake, so ``s_axis_tready`` is driven through logic and the input reaches
