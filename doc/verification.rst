@@ -147,9 +147,10 @@ table.
        a valid filter
      -
    * - ``registers``
-     - unmapped addresses, partial WSTRB, every descriptor refusal, commands
-       not valid in a state, descriptor writes outside idle, command priority
-       (lowest valid wins, abort wins over all)
+     - the ``VERSION`` value, unmapped addresses (0x044 among them),
+       partial WSTRB, every descriptor refusal, commands not valid in a
+       state, descriptor writes outside idle, command priority (lowest valid
+       wins, abort wins over all)
      - D5
    * - ``stream_errors``
      - mixed TKEEP lanes dropped and counted in ``STREAM_ERRORS`` with the
@@ -294,8 +295,11 @@ table.
        order. After each release an ID read or an ``INT_ENABLE`` write is
        presented from the first cycle and must be accepted by the fourth,
        and the next build's first beat is presented from the first cycle
-       and must not be taken before ``start_build``. Every register
-       listed with a reset value is read back. Then a full join
+       and must not be taken before ``start_build``. ``ID``, every job
+       register that resets to zero, ``INT_ENABLE``, the job counters and
+       the per-channel registers of every fifth channel from channel 0 are
+       read back (``VERSION`` is read in ``registers`` only). Then a full
+       join
      -
    * - ``stress_random``
      - 6 to 12 jobs per seed, each with its own draws: join type, Bloom
