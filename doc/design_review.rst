@@ -205,8 +205,8 @@ about it and the test or run that covers it. Test names are those of
        port, with every ``READY`` leaving from a flop. The result stream's
        ``TREADY`` reaches flops only. The slices are counted in the channel's
        idle term and in the port owner switch. The tuple input is not
-       registered, for the reasons given in the microarchitecture (Port
-       registers).
+       registered, for the reasons given in the *Artvin-HJ
+       microarchitecture* (Port registers).
      - ``tb_common``, every top-level test, ``make pnr``
    * - E8
      - The probe buffer's matched flags were written from the walk's slot
@@ -225,7 +225,7 @@ about it and the test or run that covers it. Test names are those of
      - The partial-product form was built twice and missed the clock in six
        stages (-95.9 ps and -30.9 ps for the mix alone), against +66.0 ps for
        the signed-digit form. The signed-digit form stays, and the
-       microarchitecture says so (Ingress and hash).
+       *Artvin-HJ microarchitecture* says so (Ingress and hash).
      - ``tb_ingress``, ``make synth SYN_TOP=avh_hash_mix``
    * - E10
      - The throughput tests printed a missed target and still passed.
