@@ -23,6 +23,12 @@ module avh_channel_formal
     output logic                    queue_full,
     output logic                    queue_empty,
     output logic                    skid_valid,
+    output logic [             1:0] slice_ar,      // port slice contents
+    output logic [             1:0] slice_aw,
+    output logic [             1:0] slice_w_last,
+    output logic [             1:0] slice_b,
+    output logic [             1:0] slice_r_last,
+    output logic                    slices_ok,     // skid only behind a full output
     output logic [OutstandingW-1:0] reads,         // port mux counts
     output logic [OutstandingW-1:0] writes,
     output logic [OutstandingW-1:0] write_data,
@@ -68,6 +74,31 @@ module avh_channel_formal
   assign reads       = u_channel.u_port_mux.reads_q;
   assign writes      = u_channel.u_port_mux.writes_q;
   assign write_data  = u_channel.u_port_mux.write_data_q;
+
+  // Port slice contents, counted by the mux but not yet at the port or back
+  assign slice_ar = 2'(u_channel.u_port_slice.u_ar.out_valid_q)
+      + 2'(u_channel.u_port_slice.u_ar.skid_valid_q);
+  assign slice_aw = 2'(u_channel.u_port_slice.u_aw.out_valid_q)
+      + 2'(u_channel.u_port_slice.u_aw.skid_valid_q);
+  assign slice_w_last = 2'(u_channel.u_port_slice.u_w.out_valid_q
+      && u_channel.u_port_slice.u_w.out_data_q[0])
+      + 2'(u_channel.u_port_slice.u_w.skid_valid_q && u_channel.u_port_slice.u_w.skid_data_q[0]);
+  assign slice_b = 2'(u_channel.u_port_slice.u_b.out_valid_q)
+      + 2'(u_channel.u_port_slice.u_b.skid_valid_q);
+  assign slices_ok =
+      (!u_channel.u_port_slice.u_ar.skid_valid_q || (u_channel.u_port_slice.u_ar.out_valid_q
+      && !u_channel.u_port_slice.u_ar.ready_q))
+      && (!u_channel.u_port_slice.u_aw.skid_valid_q || (u_channel.u_port_slice.u_aw.out_valid_q
+      && !u_channel.u_port_slice.u_aw.ready_q))
+      && (!u_channel.u_port_slice.u_w.skid_valid_q || (u_channel.u_port_slice.u_w.out_valid_q
+      && !u_channel.u_port_slice.u_w.ready_q))
+      && (!u_channel.u_port_slice.u_b.skid_valid_q || (u_channel.u_port_slice.u_b.out_valid_q
+      && !u_channel.u_port_slice.u_b.ready_q))
+      && (!u_channel.u_port_slice.u_r.skid_valid_q || (u_channel.u_port_slice.u_r.out_valid_q
+      && !u_channel.u_port_slice.u_r.ready_q));
+  assign slice_r_last = 2'(u_channel.u_port_slice.u_r.out_valid_q
+      && u_channel.u_port_slice.u_r.out_data_q[0])
+      + 2'(u_channel.u_port_slice.u_r.skid_valid_q && u_channel.u_port_slice.u_r.skid_data_q[0]);
   assign write_burst = u_channel.u_port_mux.write_burst_q;
 
 endmodule

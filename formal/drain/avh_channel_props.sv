@@ -37,6 +37,12 @@ module avh_channel_props
   logic                    queue_full;
   logic                    queue_empty;
   logic                    skid_valid;
+  logic [             1:0] slice_ar;
+  logic [             1:0] slice_aw;
+  logic [             1:0] slice_w_last;
+  logic [             1:0] slice_b;
+  logic [             1:0] slice_r_last;
+  logic                    slices_ok;
   logic [OutstandingW-1:0] reads;
   logic [OutstandingW-1:0] writes;
   logic [OutstandingW-1:0] write_data;
@@ -60,6 +66,12 @@ module avh_channel_props
       .queue_full (queue_full),
       .queue_empty(queue_empty),
       .skid_valid (skid_valid),
+      .slice_ar    (slice_ar),
+      .slice_aw    (slice_aw),
+      .slice_w_last(slice_w_last),
+      .slice_b     (slice_b),
+      .slice_r_last(slice_r_last),
+      .slices_ok   (slices_ok),
       .reads      (reads),
       .writes     (writes),
       .write_data (write_data),
@@ -137,9 +149,16 @@ module avh_channel_props
     !rst_n || ((queue_count <= CountW'(AvhCfgFormal.result_depth))
       && (queue_full == (queue_count == CountW'(AvhCfgFormal.result_depth)))
       && (queue_empty == (queue_count == '0))));
+  h_port_max :
+  assert property (@(posedge clk)
+    !rst_n || ((reads_q <= PortW'(MaxEntries)) && (writes_q <= PortW'(MaxEntries))
+      && (write_data_q <= PortW'(MaxEntries))));
+  h_slices :
+  assert property (@(posedge clk) !rst_n || slices_ok);
   h_port :
   assert property (@(posedge clk)
-    !rst_n || ((reads_q == PortW'(reads)) && (writes_q == PortW'(writes))
-      && (write_data_q == PortW'(write_data))));
+    !rst_n || ((reads_q + PortW'(slice_ar) + PortW'(slice_r_last) == PortW'(reads))
+      && (writes_q + PortW'(slice_aw) + PortW'(slice_b) == PortW'(writes))
+      && (write_data_q + PortW'(slice_w_last) + PortW'(slice_b) == PortW'(write_data))));
 
 endmodule

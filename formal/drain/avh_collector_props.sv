@@ -188,7 +188,7 @@ module avh_collector_props
     end
   end
 
-  assign records_staged = RecordsW'(unsigned'($countones(slot_valid)))
+  assign records_staged = RecordsW'(emitted) + RecordsW'(unsigned'($countones(slot_valid)))
       + (out_valid ? RecordsW'(out_records) : '0) + (skid_valid ? RecordsW'(skid_records) : '0);
 
   h_records :

@@ -9,7 +9,7 @@ prove: depth 3
 prove: smtbmc yices
 
 [script]
-read_slang --ignore-assertions avh_pkg.sv avh_fifo.sv avh_skid.sv avh_free_pick.sv avh_rr_arb.sv avh_ram_1r1w.sv avh_ram_1p_free.sv avh_build_pending.sv avh_build_batch.sv avh_build_apply.sv avh_build_writes.sv avh_build_engine.sv avh_probe_table.sv avh_probe_buffer.sv avh_probe_walk.sv avh_probe_batches.sv avh_probe_engine.sv avh_port_mux.sv avh_channel.sv avh_channel_formal.sv --top avh_channel_formal
+read_slang --ignore-assertions avh_pkg.sv avh_fifo.sv avh_skid.sv avh_free_pick.sv avh_rr_arb.sv avh_ram_1r1w.sv avh_ram_1p_free.sv avh_build_pending.sv avh_build_batch.sv avh_build_apply.sv avh_build_writes.sv avh_build_engine.sv avh_probe_table.sv avh_probe_buffer.sv avh_probe_walk.sv avh_probe_batches.sv avh_probe_engine.sv avh_port_mux.sv avh_reg_slice.sv avh_axi_slice.sv avh_channel.sv avh_channel_formal.sv --top avh_channel_formal
 # The engines are proved in the build and probe folders. Here every output of
 # them is cut to a free value, and with it the engines drop out of the model.
 cutpoint avh_channel_formal/w:u_channel.build_axi_req avh_channel_formal/w:u_channel.probe_axi_req
@@ -41,6 +41,8 @@ avh_ram_1p_free.sv
 ../../rtl/avh_probe_batches.sv
 ../../rtl/avh_probe_engine.sv
 ../../rtl/avh_port_mux.sv
+../../rtl/common/avh_reg_slice.sv
+../../rtl/common/avh_axi_slice.sv
 ../../rtl/avh_channel.sv
 avh_channel_formal.sv
 avh_channel_props.sv
