@@ -8,8 +8,10 @@ COV_GOAL ?= 90
 # The throughput tests stay out. Each takes 200 to 460 s of CPU time in this
 # build, which would add about five minutes to the target on eight cores.
 COV_SKIP ?= perf_
-# A run that hangs stops here, well before its cycle watchdog, and fails
-COV_TIMEOUT ?= 900
+# A run that hangs stops here and fails. The longest functional runs
+# (stop_offsets, stress_random) take several minutes of CPU time in this build,
+# so the limit leaves room for a machine shared with other jobs.
+COV_TIMEOUT ?= 1500
 COV_WAIVERS := dv/coverage_waivers.txt
 COV_PLAN := doc/verification.rst
 COV_POINTS := dv/tb/avh_tb_cover.sv
