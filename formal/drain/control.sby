@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 6
 cover: mode cover
-cover: depth 34
+cover: depth 44
 
 [engines]
 prove: smtbmc yices
