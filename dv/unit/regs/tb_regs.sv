@@ -103,7 +103,7 @@ module tb_regs;
       .predicate_empty      (1'b1),
       .bloom_clear_start    (bloom_clear_start),
       .bloom_clear_done     (bloom_clear_done),
-      .bloom_empty          (clear_left == 0),
+      .bloom_empty          ((clear_left == 0) && !bloom_clear_start),
       .router_empty         (1'b1),
       .chan_idle            (chan_idle),
       .chan_bump            (chan_bump),
