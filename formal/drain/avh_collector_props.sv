@@ -179,7 +179,8 @@ module avh_collector_props
     end
   end
 
-  assign markers = 2'(out_valid && out_last) + 2'(skid_valid && skid_last);
+  // A marker taken at the port is closed by batch_closed a cycle later
+  assign markers = 2'(out_valid && out_last) + 2'(skid_valid && skid_last) + 2'(batch_closed);
 
   always_comb begin
     tokens_counted = TokensW'(token_valid) + TokensW'(Channels) * TokensW'(markers);
