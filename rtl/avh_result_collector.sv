@@ -472,7 +472,8 @@ module avh_result_collector
   end
 
   // Records and done tokens held, from the handshakes. A stop drops both by
-  // design, so the counts are checked only until the next phase start.
+  // design and a presented beat may still leave after it, so after a stop the
+  // counts restart at the first idle cycle.
   localparam int unsigned HeldW = 8;
   logic [HeldW-1:0] records_held_q;
   logic [HeldW-1:0] tokens_held_q;
@@ -496,16 +497,17 @@ module avh_result_collector
       records_held_q <= '0;
       tokens_held_q  <= '0;
       stopped_q      <= 1'b0;
-    end else if (ctrl.phase_start) begin
-      records_held_q <= records_taken;
-      tokens_held_q  <= tokens_taken;
-      stopped_q      <= 1'b0;
+    end else if (ctrl.stop) begin
+      stopped_q <= 1'b1;
+    end else if (stopped_q) begin
+      if (idle) begin
+        records_held_q <= records_taken;
+        tokens_held_q  <= tokens_taken;
+        stopped_q      <= 1'b0;
+      end
     end else begin
       records_held_q <= records_held_q + records_taken - HeldW'(emitted);
       tokens_held_q  <= tokens_held_q + tokens_taken - (batch_closed ? HeldW'(Channels) : '0);
-      if (ctrl.stop) begin
-        stopped_q <= 1'b1;
-      end
     end
   end
 
