@@ -1,5 +1,8 @@
 # Artvin-HJ
 
+Release 1.0 (`VERSION` register 0x00010000). The known issues at the end
+say what it still misses.
+
 Artvin-HJ is an in-memory hash join engine for 64-bit keys. It takes 16-byte
 (key, payload) tuples four per cycle on an AXI4-Stream input, keeps its hash
 table in 16 HBM pseudo-channels behind AXI4 manager ports, and returns join
@@ -31,7 +34,13 @@ channels work independently.
   and optional probe predicate on the payload's low 32 bits.
 - Abort with drain, error capture (SLVERR, DECERR, exhausted overflow region,
   overlong chain), 48-bit job counters and one interrupt.
-- AXI4-Lite registers, described for software in `sw/avh_regs.h`.
+- AXI4-Lite registers, described for software in `sw/avh_regs.h`, with the
+  release number in `VERSION`.
+- Registered memory and register ports: two-entry slices, so every memory
+  and register `READY` and `VALID` leaves from a flop and every response
+  enters one.
+- Drain and stop complete on one snapshot of every unit's idle term, taken
+  while the input is held.
 
 The specification is `doc/interface.rst`. The microarchitecture is in
 `doc/architecture.rst`, the review findings in `doc/design_review.rst` and
@@ -46,7 +55,7 @@ is the build without them. Lint, elaboration and tests run on both.
 The layout and the gate-level runs take the whole block at a reduced size,
 `avh_pkg::AvhCfgLayout` (2 channels, 16 entries, 32 slots, Bloom filter and
 predicate on), through the wrapper `layout/avh_hash_join_layout.sv`. The full
-size (2.2 million cells) is synthesized and timed only.
+size (2.3 million cells) is synthesized and timed only.
 
 ## Use
 
@@ -61,12 +70,13 @@ size (2.2 million cells) is synthesized and timed only.
 | `make mutants` | `make mutants-equiv`, then the 30 one-line RTL faults of `scripts/mutants/mutants.tsv` against their tests |
 | `make mutants-equiv` | eqy proof that the waived mutant m18 equals the design |
 | `make model` | Murphi models of the build and probe protocols (outside CI, needs the rumur package) |
-| `make synth` | synthesis of the default build for ASAP7 at 575 MHz (outside CI) |
-| `make pnr` | release flow at the layout size: synthesis, place and route at the slow and fast corners, sign-off checks, routed-netlist equivalence, and `make gatesim` (outside CI) |
+| `make synth` | synthesis of the default build for ASAP7 at 575 MHz, with cells and flops per unit (outside CI, about 13 GB of memory) |
+| `make pnr` | release flow at the layout size: synthesis, place and route at the slow and fast corners, sign-off checks, equivalence of the synthesized and routed netlists with the RTL, and `make gatesim` (outside CI) |
 | `make gatesim` | the synthesized layout-size netlist runs `smoke`, and the reset bench from unknown state (outside CI) |
 
-`.ci/run` runs lint, elab, test, coverage, formal and mutants. Tool-specific
-commands are kept in `tools/`, whose README says which tool runs each step.
+`.ci/run` runs lint, elab, test, coverage, formal and mutants, and prints the
+wall time of each. Tool-specific commands are kept in `tools/`, whose README
+says which tool runs each step.
 
 ## Measured results
 
@@ -74,122 +84,166 @@ Throughput is tuples divided by cycles from the first beat accepted to the
 last end marker of the phase. The runs use the memory model with latency drawn
 from 100 to 200 cycles per transaction, always-ready memory channels, an
 always-valid source and an always-ready sink, 2^14 buckets per channel and
-batches of 4,096 tuples. All figures come from `make test` (default build).
+batches of 4,096 tuples. All figures come from `make test` (default build),
+and a missed target fails its test.
 
 | case | target | measured |
 |---|---|---|
-| build, 2^18 unique keys (`perf_build`) | >= 2.0 tuples/cycle | 2.824 |
-| probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.932 |
-| probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.928 |
+| build, 2^18 unique keys (`perf_build`) | >= 2.0 tuples/cycle | 2.799 |
+| probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.935 |
+| probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.926 |
 | probe, 256-tuple batches (`perf_probe_b256`) | none | 3.864 |
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
 | probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.927 |
 
-`make test` runs 112 tests (both builds). `.ci/run` took 48 minutes on a
-loaded 8-core machine, most of it in `make coverage` (27 minutes, of which
-the longest single run is a `stress_random` seed at -O0).
+`make test` runs 121 test runs over both builds. `.ci/run` took 58 minutes on this
+8-core machine, limited to six of its cores and shared with layout,
+equivalence and formal runs on the other two (lint 45 s, `make test` with four
+jobs 2,232 s, `make coverage` 1,068 s, `make mutants` 152 s). That run
+failed on a stub of the register bench, on a collector check in one
+collector bench, and on three formal harnesses that did not yet read the
+registered ports. These were fixed afterwards and their targets rerun alone,
+so it is not a passing run of the final tree. `.ci/run` has not been timed on an idle machine.
 
-Coverage from `make coverage`: 99.8% of RTL lines and 98.8% of RTL
+Coverage from `make coverage`: 99.8% of RTL lines and 98.9% of RTL
 branches (Verilator's line and if/else arm points) over the functional
 top-level and unit tests, with assertion code and one constant function
 excluded as listed in `dv/coverage_waivers.txt`. All 62 cover points of
-the test plan are hit.
+the test plan are hit. The coverage builds took 521 s and the runs 542 s in
+the run above.
 
-Mutants from `make mutants`: 28 of 30 killed, 2 waived with their
-reasons in the table.
+Mutants from `make mutants`: 28 of 30 killed and 2 waived with their reasons in the table. m18 is proved equivalent to the design by `make mutants-equiv` (72 s), and m27 survives, as listed below.
 
 Formal from `make formal` (SymbiYosys at four entries, router at two
-channels): never two entries for one bucket (build) and never two open entries
-for one bucket (probe), every response ID belonging to exactly one entry with
-that transaction outstanding, the build write records and their count,
-router conservation and order, and every probe read completing within 20
-cycles for a memory latency of at most 2 are proved unbounded. The completion of a drain or stop on one quiet snapshot of the idle terms is
-proved unbounded in control. `make
-formal-slow` proves the read bound of 40 cycles for a latency of at most 4.
-The freeing bound (300 cycles at latency 2, 340 at latency 4) is derived from
-the proved bounds, as `formal/README.rst` states. Mutant m18 is proved
-equivalent to the design by `make mutants-equiv`.
+channels), each proof unbounded unless a depth is given:
+
+- never two entries for one bucket (build) and never two open entries for one
+  bucket (probe)
+- every response ID belonging to exactly one entry with that transaction
+  outstanding
+- the build write records and their count
+- router conservation and order
+- every probe read completing within 20 cycles for a memory latency of at
+  most 2 (`make formal-slow`: 40 cycles for a latency of at most 4)
+- a drain or stop completing on one quiet snapshot of the idle terms
+  (control), and no item held while the ingress, predicate, router, Bloom
+  unit, collector or the channel outside its engines reports idle (the
+  collector's done tokens to depth 10)
+
+The probe freeing bound (300 cycles at latency 2, 340 at latency 4) is derived
+from the proved bounds, as `formal/README.rst` states. `make -j2 formal` passed in 10 minutes on two cores shared with other jobs, the write queue proof being the longest task (570 s).
 
 Synthesis from `make synth` (default build, ASAP7 slow corner, 1739 ps,
-before placement): 2,197,431 cells, 529,954 flops, 160 macros (32
-fakeram7_64x256 bucket RAMs, 64 fakeregfile_128x64 tuple buffers, 64
-fakeram_256x64 Bloom banks), worst setup slack -9.2 ps with an ideal clock.
+before placement, ideal clock): 2,261,429 cells, 549,844 flops and 160
+macros (32 fakeram7_64x256 bucket RAMs, 64 fakeregfile_128x64 tuple buffers,
+64 fakeram_256x64 Bloom banks), worst setup slack -122.5 ps (total -1,436 ps),
+missed as listed below. The synthesis estimate of the layout meets the clock
+with 54 ps. No storage array over 4,096 bits is built from flops.
+
+| unit | cells | flops | macros |
+|---|---|---|---|
+| reset synchronizer | 4 | 2 | 0 |
+| hash mix (4 lanes) | 14,372 | 2,430 | 0 |
+| ingress | 22,867 | 8,094 | 0 |
+| predicate | 8,774 | 1,511 | 0 |
+| Bloom prefilter | 67,436 | 15,418 | 64 |
+| router | 191,676 | 46,598 | 0 |
+| 16 build engines | 738,840 | 182,388 | 32 |
+| 16 probe engines | 877,784 | 196,871 | 32 |
+| 16 port muxes | 1,856 | 384 | 0 |
+| 16 result queues | 199,648 | 68,400 | 0 |
+| 16 bucket RAMs | 20,168 | 0 | 32 |
+| 16 channel port slices and glue | 82,380 | 19,664 | 0 |
+| collector | 16,531 | 3,569 | 0 |
+| control | 18,480 | 4,515 | 0 |
+| logic outside any unit's flops | 613 | 0 | 0 |
+| total | 2,261,429 | 549,844 | 160 |
+
+Logic is counted with the flop or macro it feeds, so the split is close but
+not exact.
 
 Layout from `make pnr` (layout size, ASAP7, 1739 ps at both corners, stock
-flow with 4 cores):
+flow with 4 cores, 27 minutes):
 
 | figure | value |
 |---|---|
-| cells after synthesis | 366,399 (94,085 flops, 64 fakeram_256x64) |
-| cells after layout | 448,545 without fill, tap and decap cells |
-| die, utilization | 505.4 x 505.4 um, 43.0% |
+| cells after synthesis | 370,351 (96,707 flops, 64 fakeram_256x64) |
+| cells after layout | 403,471 without fill, tap and decap cells |
+| die, utilization | 508.6 x 508.6 um, 41.2% |
 | unrouted nets, router DRC violations | 0, 0 |
-| slow corner (WC) setup / hold slack | -52.3 ps (missed, see known issues) / +42.0 ps |
-| fast corner (BC) setup / hold slack | +628.1 ps / +10.1 ps |
-| routed netlist against the RTL | equivalent, 64 macros compared at their pins (control rule off, see known issues) |
+| slow corner (WC) setup / hold slack | +217.0 ps / +25.3 ps |
+| fast corner (BC) setup / hold slack | +540.0 ps / +18.7 ps |
+| synthesized netlist against the RTL | equivalent with the checker's default rules, macros and the reset synchronizer compared at their pins, the synchronizer proved on its own |
+| routed netlist against the synthesized one | equivalent with the checker's default rules, 64 macros compared at their pins |
 
-Gate-level from `make gatesim`: the layout-size netlist (366,399 cells)
-passes `smoke` in the same number of cycles as the RTL (1,939), and from unknown
-state every control output is known in and after reset, with every `VALID`
-and `READY` low in reset.
+Gate-level from `make gatesim` (run by `make pnr`): the layout-size netlist
+passes `smoke` (2,072 cycles), and from unknown state every control output is
+known in and after reset, with every `VALID` and `READY` low in reset.
+
+`make model` passes: both Murphi models hold their properties, and every
+deliberately faulty variant fails on its named property.
 
 ## Known issues
 
-- The clock target is missed before placement at the full size:
-  `make synth` reports -9.2 ps worst slack at 1739 ps after four rounds of
-  fixes (-550, -159, -40 and -9 ps). The only failing endpoints are the
-  matched flags of the probe buffer, written from the walk's slot compare
-  through a 128-way decode with high fan-out (178 ps total negative slack).
-  The synthesis estimate of the layout (wires, clock tree, port buffers)
-  misses the clock by 41 ps, on a path from the probe engine's stop flag to
-  a memory port output. The layout-size block meets the clock after layout
-  at both corners.
-- `make pnr` misses setup at the slow corner by 52.3 ps (total -8.4 ns) on
-  paths from the memory port inputs (`m_axi_rsp`) to the one-hot B ID
-  register of the build write queue and to the flop bucket RAM of the
-  layout size. About 1.4 ns of each such path is hold buffering, added
-  because the 50 ps minimum input delay meets a clock insertion delay of
-  about 460 ps at the registers. The RTL before the last timing round passed
-  the same flow with +87.0 ps (WC setup) and +17.8 ps (BC hold). Registering
-  the memory responses at the port, or an input hold budget that accounts
-  for the insertion delay, are the next steps.
-- The routed-netlist equivalence check of `make pnr` passes only with the
-  checker's control rule off, because the checker finds no partner for the
-  reset synchronizer register inside the top. Glitches on clocks and clears
-  are then not looked for by the proof. The layout checks instead that every
-  register's clear comes from the synchronizer through buffers and inverters
-  alone. `make synth-equiv` (the synthesized full-size netlist) stops because
-  its script reads the reference without the macro libraries.
-- `syn/avh.sdc` cuts the synchronized reset by its net name in the top, so it
-  applies to the full top only. The layout and the gate-level netlist use
-  `layout/avh_layout.sdc`, which times that reset instead.
+- The clock target is missed before placement at the full size.
+  `make synth` reports -122.5 ps worst slack (ideal clock) on the build apply
+  arbiter's group masks (from its registered any-request flags through the
+  entry eligibility and grant) and -89.7 ps on the probe buffer's credit
+  count (from the batch tracker). The matched-flag endpoints of the probe
+  buffer, which failed by 9.2 ps before they were rewritten, now pass. These
+  paths passed in the earlier run and the synthesis estimate of the layout
+  meets the clock, so the spread is partly run to run. The layout-size block
+  meets the clock after layout at both corners.
+- The tuple input (`s_axis`) is not registered. `TREADY` comes from logic,
+  and the input fields reach the ingress's batch and hold logic before a
+  flop. A plain slice in front of the ingress takes a beat before the
+  ingress has decided on it, so a beat taken after a batch boundary sits in
+  the slice while a drain completes (`review_stale_close` failed with it).
+  A registered `TREADY` needs the ingress to decide its acceptance a cycle
+  ahead. The port is constrained with the same budgets as the others and
+  meets them after layout.
+- The hash mix builds each 64-bit constant multiply from signed-digit rows
+  and carry-save compression, not from the ten 16x16 partial products that
+  the requirements name. Two partial-product versions in six stages missed
+  the clock (-95.9 ps and -30.9 ps for the mix alone), against +66.0 ps for
+  the signed-digit form, all from `make synth` of the mix alone with the
+  block's clock and a copy of the constraints without the top-level port
+  groups and reset cut. The function and the six stages are the same.
+- `make synth-equiv` (the full-size netlist against the RTL) gives no answer: the equivalence checker ran out of its 8 GB memory budget on the top at the full size, so the target fails. The reset synchronizer alone is proved. The layout size is proved against the RTL in `make pnr`.
+- The full-size synthesis needs about 13 GB of memory. Two at once on a
+  24 GB machine were stopped for lack of memory.
 - The probe freeing bound is derived by counting, not proved as one
   property. `make formal` proves the read bound at a memory latency of 2
-  only, and the proof at latency 4 is left to `make formal-slow`.
-- On a machine loaded by other jobs (load average 30 to 40 on eight cores)
-  the write queue `prove` task of `make -j2 formal` ran past the 900 s
-  time-out, so the target failed after 15.6 minutes with every other task
-  passed. It takes a little over 5 minutes on an idle machine.
-- Mutant m27 (the sum of extra errors in a channel) survives and is waived:
-  the tests bound `ERR_COUNT` from above only, so two errors of the probe
-  engine in one cycle are never counted exactly by a test.
-- The top-level tests from a random initial state randomize the datapath
-  units only. Control and the predicate start from random state in their
-  unit tests, because a reset that is already low at time zero is applied by
-  the simulator only at the first clock edge, where their in-reset assertions
-  sample. `tb_gate_xstart` starts the whole block from unknown values.
-- A drain or stop completes on one snapshot of the idle terms of every unit,
-  taken while the input is held. Control's side and the idle terms of the
-  ingress, the predicate and the router are proved (`formal/README.rst`).
-  That the idle terms of the Bloom unit, the channels and the collector cover
-  every stage rests on reading the RTL and on the completion assertions of
-  the top, which run in every top-level test.
+  only, and the proof at latency 4 is left to `make formal-slow`, which was
+  not rerun after the matched-flag change.
+- The write queue `prove` task of `make formal` takes about 5.5 minutes
+  alone. On a machine loaded by other jobs (load average 30 to 40 on eight
+  cores) it ran past the 900 s time-out.
+- The idle terms of the build and probe engines are not proved to cover
+  every stage. That rests on reading the RTL and on the completion
+  assertions of the top, which count every port's reads and writes and run
+  in every top-level test. The collector's done-token count is proved to
+  depth 10 only, and the collector and channel proofs assume no stop. The
+  ingress's boundary rule used by the drain proof is a simulation assertion.
+- Mutant m27 (the sum of a channel's extra errors) survives and is waived.
+  `probe_err_count` checks `ERR_COUNT` exactly with probe reads of one or
+  more channels failing together and with a chain error 8 cycles before to
+  40 cycles after them, but no run made one probe engine report a read error
+  and a chain error in one cycle. Where the stop's timing decides whether a
+  chain error is counted, the specification leaves it free and the test
+  accepts either count.
+- The probe buffer's matched-flag bypasses fire only in inner joins, where
+  the flag does not change the output, so only assertions check them. The
+  next-cycle read is hit twice in the directed sweep of `tb_probe_engine`.
+- `stop_offsets` aborts a probe at every offset from 0 to 79 cycles after
+  the last beat, but an abort during the build is swept at random points
+  only (`abort_sweep`).
 - In an anti join with the Bloom filter on, walk records get at least one
   output slot in three while filter-absent records wait. The specification
   gives no latency bound. With `bloom_anti_flood` at `+FLOOD=16384` (one
   batch of 16,384 probes, 88% absent, the sink ready a quarter of the time)
   a walk record came at most 1,829 cycles after its beat, flat over the
-  stream (12,499 cycles and growing before the turns were added).
+  stream.
 - The Murphi models leave out spills, slot limits, bucket RAM port conflicts,
   AXI handshakes, stops, errors, batch tags and epochs.
 - Performance limits found by the tests: a Bloom bank hit by all four lanes
@@ -198,8 +252,7 @@ and `READY` low in reset.
   cycles, and a table of very few buckets with long chains walks about one
   bucket read per chain at a time (0.05 tuples per cycle for 4 buckets per
   channel and 768 duplicate keys in `stress_random`).
-- The perf tests do not run under Verilator (too slow at the coverage build's
-  `-O0`), so coverage counts the functional tests only.
+- The throughput tests do not run under Verilator, so coverage counts the functional tests only. With the coverage build each takes 200 to 460 s of CPU time, which would add about five minutes to `make coverage` on eight cores (single runs, measured apart from the target).
 - Several top-level tests assume the shipped 16 channels (`interleave64`,
   `registers`, `bloom_stale`). At the layout size only `smoke`,
   `inner_random` and `join_types` are run.
