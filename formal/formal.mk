@@ -3,9 +3,12 @@
 # proof and an unreached cover fail the target.
 
 FORMAL_OUT ?= $(BUILD)/formal
-FORMAL_TIMEOUT ?= 900
+# The write queue proof takes about 5.5 minutes on a core of its own, and over
+# 15 minutes beside a full simulation regression, as in CI
+FORMAL_TIMEOUT ?= 2400
 
 FORMAL_RUNS := \
+  build.writes.prove \
   router.router.prove \
   drain.control.prove \
   drain.control.cover \
@@ -17,7 +20,6 @@ FORMAL_RUNS := \
   drain.channel.prove \
   build.build.prove \
   build.build.cover \
-  build.writes.prove \
   build.writes.records \
   build.writes.count \
   build.writes.cover \

@@ -216,9 +216,10 @@ deliberately faulty variant fails on its named property.
   property. `make formal` proves the read bound at a memory latency of 2
   only, and the proof at latency 4 is left to `make formal-slow`, which was
   not rerun after the matched-flag change.
-- The write queue `prove` task of `make formal` takes about 5.5 minutes
-  alone. On a machine loaded by other jobs (load average 30 to 40 on eight
-  cores) it ran past the 900 s time-out.
+- The write queue `prove` task of `make formal` takes about 5.5 minutes on
+  a core of its own, and ran past 15 minutes beside the simulation
+  regression of `.ci/run`, so `make formal` allows 2,400 s per task. It
+  starts first.
 - The idle terms of the build and probe engines are not proved to cover
   every stage. That rests on reading the RTL and on the completion
   assertions of the top, which count every port's reads and writes and run
