@@ -5,7 +5,7 @@
 FORMAL_OUT ?= $(BUILD)/formal
 # The write queue proof takes about 5.5 minutes on a core of its own, and over
 # 15 minutes beside a full simulation regression, as in CI
-FORMAL_TIMEOUT ?= 2400
+FORMAL_TIMEOUT ?= 3600
 
 FORMAL_RUNS := \
   build.writes.prove \

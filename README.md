@@ -218,7 +218,7 @@ deliberately faulty variant fails on its named property.
   not rerun after the matched-flag change.
 - The write queue `prove` task of `make formal` takes about 5.5 minutes on
   a core of its own, and ran past 15 minutes beside the simulation
-  regression of `.ci/run`, so `make formal` allows 2,400 s per task. It
+  regression of `.ci/run`, so `make formal` allows 3,600 s per task. It
   starts first.
 - The idle terms of the build and probe engines are not proved to cover
   every stage. That rests on reading the RTL and on the completion
