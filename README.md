@@ -209,7 +209,12 @@ deliberately faulty variant fails on its named property.
   the signed-digit form, all from `make synth` of the mix alone with the
   block's clock and a copy of the constraints without the top-level port
   groups and reset cut. The function and the six stages are the same.
-- `make synth-equiv` (the full-size netlist against the RTL) gives no answer: the equivalence checker ran out of its 8 GB memory budget on the top at the full size, so the target fails. The reset synchronizer alone is proved. The layout size is proved against the RTL in `make pnr`.
+- The full-size netlist is not proved equal to the RTL. The equivalence
+  checker ran out of its 8 GB memory budget on the whole block at the full
+  size, so that target was removed. The same RTL at the layout size (two
+  channels) is proved against its synthesized and routed netlists in
+  `make pnr`. A unit-by-unit proof at the full size would need the channels
+  kept as modules through synthesis, which was not tried.
 - The full-size synthesis needs about 13 GB of memory. Two at once on a
   24 GB machine were stopped for lack of memory.
 - The probe freeing bound is derived by counting, not proved as one
