@@ -12,8 +12,10 @@ mutants: mutants-equiv
 	  --template '$(SIM_TEMPLATE)' --elab-template '$(SIM_ELAB_TEMPLATE)' \
 	  --first '$(MUTANT_FIRST)'
 
-# Waived mutants proved equivalent to the design
+# Waived mutants proved equivalent to the design, by eqy on the mutated module
+# alone or by SymbiYosys with the proof in the mutant's own folder
 MUTANTS_EQUIV := m18
+MUTANTS_PROVED := m27
 
 mutants-equiv:
 	@mkdir -p $(BUILD)/mutants/equiv
@@ -21,4 +23,7 @@ mutants-equiv:
 	  for id in $(MUTANTS_EQUIV); do \
 	    bash scripts/mutants/equiv.sh $$id $(BUILD)/mutants/equiv || exit 1; \
 	  done; \
-	  echo "mutants-equiv: $(MUTANTS_EQUIV) proved equivalent in $$(( $$(date +%s) - start )) s"
+	  for id in $(MUTANTS_PROVED); do \
+	    bash scripts/mutants/prove.sh $$id $(BUILD)/mutants/equiv || exit 1; \
+	  done; \
+	  echo "mutants-equiv: $(MUTANTS_EQUIV) $(MUTANTS_PROVED) proved equivalent in $$(( $$(date +%s) - start )) s"
