@@ -48,6 +48,7 @@ module avh_m27_build_check
   ));
 
   // INDUCTION HELPERS
+  // Without the channel the engine holds no work and no error stage
   h_inactive :
   assert property (@(posedge clk)
     !rst_n || active || ((u_props.ent_valid == '0) && !u_props.apply_busy &&

@@ -13,27 +13,26 @@ module avh_m27_channel_check
     input avh_axi_rsp_t  axi_rsp
 );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                in_ready;
-  logic                res_valid;
-  avh_result_t         res_data;
-  avh_axi_req_t        axi_req;
-  logic                idle;
-  logic [AxiAddrW-1:0] bump;
-  avh_events_t         events;
-  avh_err_t            err;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        in_ready;
+  logic                        res_valid;
+  avh_result_t                 res_data;
+  avh_axi_req_t                axi_req;
+  logic                        idle;
+  logic         [AxiAddrW-1:0] bump;
+  avh_events_t                 events;
+  avh_err_t                    err;
 
   // Driven from the channel by the proof script after flattening
-  avh_err_t build_err;
-  avh_err_t probe_err;
-  logic     build_active;
-  logic     probe_active;
+  avh_err_t                    build_err;
+  avh_err_t                    probe_err;
+  logic                        build_active;
+  logic                        probe_active;
 
   avh_channel u_channel (.*);
 
-  // ENGINES: an engine reports an error only while it owns the channel, as
-  // the build and probe tasks prove
+  // ENGINE FACTS
+  // An engine reports an error only while it owns the channel, as the build
+  // and probe tasks prove.
   assume property (@(posedge clk) !build_err.valid || build_active);
   assume property (@(posedge clk) !probe_err.valid || probe_active);
 
