@@ -571,6 +571,49 @@ records and counts are checked against the bench's reference lookup, and the
 bench fails unless the same-cycle read, the next-cycle read and a semi or anti
 record decided by an earlier pass's flag were each seen.
 
+Mutants
+-------
+
+``make mutants`` applies each one-line fault of
+``scripts/mutants/mutants.tsv`` to a copy of the tree and runs the tests
+named for it there. A failing test kills the mutant. A build error or a
+wall-clock time-out is no kill, and a survivor fails the target unless the
+table waives it with its reason. Two mutants are waived, and ``make
+mutants-equiv`` proves both equal to the design before the others run.
+
+m18 changes the subtraction of the channel base from a register address.
+Only bits [8:2] of the offset are used and the base (0x400) changes bit 10
+and above, so eqy proves the mutated module equal to the original.
+
+m27 changes the sum of a channel's extra errors. The channel reads that sum
+only when its build engine and its probe engine report an error in the same
+cycle, so we prove with SymbiYosys (``scripts/mutants/m27``) that this never
+happens:
+
+- The build engine reports no error while it does not own the channel. The
+  proof runs in the harness of the build engine proof, with its cut points
+  and assumptions, and adds the assumption that no input is presented when
+  the owner changes, as the probe harness already assumes. A helper states
+  that an engine without the channel holds no entry, queued read, held
+  response or error stage (4-induction).
+- The probe engine reports no error while it does not own the channel, in
+  the harness of the probe engine proof (4-induction).
+- In the channel, and in its mutated copy, the two engines never report in
+  one cycle, and the error word of the channel is the one reporting
+  engine's word. The engines' error words are cut to free values here, with
+  the two facts above as assumptions.
+
+The harnesses of the engine proofs do not bring the error words out, so the
+proof script connects them after flattening. A lost connection would make
+the properties hold trivially, so every step has a cover task that must
+reach an error report, and ``make mutants-equiv`` fails on an unreached
+cover. The probe cover also reaches a read error and a chain error reported
+in one cycle, which no simulation does (the probe lists are cut to free
+values there, as in the probe engine proof). The engine steps rest on the
+control contract listed under Assumptions in *Formal proofs* and are proved
+at the formal configuration, like the engine proofs themselves. ``make
+mutants-equiv`` took 264 s beside other jobs, 77 s of it for m27.
+
 Running
 -------
 

@@ -67,8 +67,8 @@ size (2.3 million cells) is synthesized and timed only.
 | `make coverage` | line and branch coverage with Verilator over the functional tests |
 | `make formal` | SymbiYosys proofs at two channels and four entries |
 | `make formal-slow` | the probe read bound at a memory latency of 4 (outside CI) |
-| `make mutants` | `make mutants-equiv`, then the 30 one-line RTL faults of `scripts/mutants/mutants.tsv` against their tests |
-| `make mutants-equiv` | eqy proof that the waived mutant m18 equals the design |
+| `make mutants` | `make mutants-equiv`, then the 30 one-line RTL faults of `scripts/mutants/mutants.tsv` against their tests (`ONLY=` picks faults by ID) |
+| `make mutants-equiv` | proofs that the waived mutants m18 (eqy) and m27 (SymbiYosys) equal the design |
 | `make model` | Murphi models of the build and probe protocols (outside CI, needs the rumur package) |
 | `make synth` | synthesis of the default build for ASAP7 at 575 MHz, with cells and flops per unit (outside CI, about 13 GB of memory) |
 | `make pnr` | release flow at the layout size: synthesis, place and route at the slow and fast corners, sign-off checks, equivalence of the synthesized and routed netlists with the RTL, and `make gatesim` (outside CI) |
@@ -112,7 +112,10 @@ excluded as listed in `dv/coverage_waivers.txt`. All 62 cover points of
 the test plan are hit. The coverage builds took 521 s and the runs 542 s in
 the run above.
 
-Mutants from `make mutants`: 28 of 30 killed and 2 waived with their reasons in the table. m18 is proved equivalent to the design by `make mutants-equiv` (72 s), and m27 survives, as listed below.
+Mutants from `make mutants`: 28 of 30 killed and 2 waived with their
+reasons in the table. `make mutants-equiv` proves both waived mutants equal
+to the design (264 s beside other jobs): m18 with eqy, and m27 with
+SymbiYosys under the control contract of the engine proofs, as listed below.
 
 Formal from `make formal` (SymbiYosys at four entries, router at two
 channels), each proof unbounded unless a depth is given:
@@ -231,13 +234,21 @@ deliberately faulty variant fails on its named property.
   in every top-level test. The collector's done-token count is proved to
   depth 10 only, and the collector and channel proofs assume no stop. The
   ingress's boundary rule used by the drain proof is a simulation assertion.
-- Mutant m27 (the sum of a channel's extra errors) survives and is waived.
-  `probe_err_count` checks `ERR_COUNT` exactly with probe reads of one or
-  more channels failing together and with a chain error 8 cycles before to
-  40 cycles after them, but no run made one probe engine report a read error
-  and a chain error in one cycle. Where the stop's timing decides whether a
-  chain error is counted, the specification leaves it free and the test
-  accepts either count.
+- Mutant m27 (the sum of a channel's extra errors) is proved equivalent
+  only under the control contract that the engine proofs assume: the phase
+  changes only while the engine is idle, with no input presented. The top
+  does not prove that contract as one property. It rests on the control's
+  drain and stop proofs and on the idle proofs of the other units. The
+  engine steps are proved at the formal configuration (four entries).
+- No simulation makes one probe engine report a read error and a chain
+  error in the same cycle, so a fault in how that engine counts the second
+  error would go unnoticed. The case can happen: the m27 proof reaches it
+  as a cover, in a model with the probe lists cut to free values, and the
+  engine has nothing that keeps a read error of one bucket from meeting the
+  chain error of another. `probe_err_count` releases the failing reads 8 cycles
+  before to 40 cycles after the chain error and never met it. Where the
+  stop's timing decides whether a chain error is counted, the specification
+  leaves it free and the test accepts either count.
 - The probe buffer's matched-flag bypasses fire only in inner joins, where
   the flag does not change the output, so only assertions check them. The
   next-cycle read is hit twice in the directed sweep of `tb_probe_engine`.
