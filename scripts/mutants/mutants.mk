@@ -1,7 +1,7 @@
 # ONE-LINE RTL FAULTS
 # Each mutant of mutants.tsv is applied to a copy of the tree and run against
 # its catching tests. A survivor that is not waived, a build error or a
-# time-out fails the target.
+# time-out fails the target. ONLY picks mutants by ID (a regular expression).
 # Mutants caught by the longest tests start first.
 MUTANT_FIRST ?= probe_err_count error_random tb_probe_engine tb_build_engine
 
@@ -10,7 +10,7 @@ mutants: mutants-equiv
 	@mkdir -p $(BUILD)/mutants
 	python3 scripts/mutants/run_all.py --out $(BUILD)/mutants --jobs $(JOBS) \
 	  --template '$(SIM_TEMPLATE)' --elab-template '$(SIM_ELAB_TEMPLATE)' \
-	  --first '$(MUTANT_FIRST)'
+	  --first '$(MUTANT_FIRST)' --only '$(ONLY)'
 
 # Waived mutants proved equivalent to the design, by eqy on the mutated module
 # alone or by SymbiYosys with the proof in the mutant's own folder

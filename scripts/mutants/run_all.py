@@ -52,6 +52,7 @@ def main():
     parser.add_argument("--elab-template", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--only", default="", help="regular expression of the mutant IDs to run")
     parser.add_argument("--first", default="",
                         help="catching test patterns, separated by spaces, whose mutants start first")
     options = parser.parse_args()
@@ -59,6 +60,10 @@ def main():
 
     with open(options.table) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
+    if options.only:
+        rows = [row for row in rows if re.fullmatch(options.only, row["id"])]
+        if not rows:
+            sys.exit(f"no mutant matches {options.only}")
     missing = [row["id"] for row in rows if not row["catching_test"]]
     if missing:
         sys.exit(f"no catching test named for {' '.join(missing)}")
