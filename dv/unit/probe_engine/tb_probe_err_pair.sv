@@ -155,7 +155,7 @@ module tb_probe_err_pair;
 
       foreach (reads[i]) begin
         if (reads[i].due < 0 && ovf_ar_cycle >= 0) begin
-          reads[i].due = ovf_ar_cycle + longint'(Latency + offset);
+          reads[i].due = ovf_ar_cycle + longint'(Latency) + longint'(offset);
         end
       end
 
