@@ -571,6 +571,20 @@ records and counts are checked against the bench's reference lookup, and the
 bench fails unless the same-cycle read, the next-cycle read and a semi or anti
 record decided by an earlier pass's flag were each seen.
 
+``tb_probe_err_pair`` sweeps a read error of one probe against the chain
+error of another at the formal size. The overflow region holds one bucket,
+so one chain ends in a chain error after its hop, and the home bucket of the
+other probe answers with SLVERR. The failing read is answered 6 cycles
+before to 24 cycles after the hop's read is due, one round per offset. In
+each round the engine must raise exactly one read error and at most one
+chain error, and every error it raises must be reported once, counting an
+extra error as one more. The bench counts the raised errors at the engine's
+two sources, because whether the chain error comes before the halt depends
+on the walk's timing. The bench fails unless some round reported both errors
+in one cycle, some reported the chain error first and some lost it to the
+halt. Mutant m41, which drops the second error of such a report, is caught
+here.
+
 Mutants
 -------
 
@@ -608,11 +622,12 @@ proof script connects them after flattening. A lost connection would make
 the properties hold trivially, so every step has a cover task that must
 reach an error report, and ``make mutants-equiv`` fails on an unreached
 cover. The probe cover also reaches a read error and a chain error reported
-in one cycle, which no simulation does (the probe lists are cut to free
-values there, as in the probe engine proof). The engine steps rest on the
-control contract listed under Assumptions in *Formal proofs* and are proved
-at the formal configuration, like the engine proofs themselves. ``make
-mutants-equiv`` took 264 s beside other jobs, 77 s of it for m27.
+in one cycle (the probe lists are cut to free values there, as in the probe
+engine proof), and ``tb_probe_err_pair`` runs that case in simulation. The
+engine steps rest on the control contract listed under Assumptions in
+*Formal proofs*, and all three steps are proved at the formal configuration,
+like the engine proofs themselves. ``make mutants-equiv`` took 264 s beside
+other jobs, 77 s of it for m27.
 
 Running
 -------

@@ -67,7 +67,7 @@ size (2.3 million cells) is synthesized and timed only.
 | `make coverage` | line and branch coverage with Verilator over the functional tests |
 | `make formal` | SymbiYosys proofs at two channels and four entries |
 | `make formal-slow` | the probe read bound at a memory latency of 4 (outside CI) |
-| `make mutants` | `make mutants-equiv`, then the 30 one-line RTL faults of `scripts/mutants/mutants.tsv` against their tests (`ONLY=` picks faults by ID) |
+| `make mutants` | `make mutants-equiv`, then the 31 one-line RTL faults of `scripts/mutants/mutants.tsv` against their tests (`ONLY=` picks faults by ID) |
 | `make mutants-equiv` | proofs that the waived mutants m18 (eqy) and m27 (SymbiYosys) equal the design |
 | `make model` | Murphi models of the build and probe protocols (outside CI, needs the rumur package) |
 | `make synth` | synthesis of the default build for ASAP7 at 575 MHz, with cells and flops per unit (outside CI, about 13 GB of memory) |
@@ -96,7 +96,7 @@ and a missed target fails its test.
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
 | probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.927 |
 
-`make test` runs 121 test runs over both builds. `.ci/run` took 58 minutes on this
+`make test` runs 122 test runs over both builds. `.ci/run` took 58 minutes on this
 8-core machine, limited to six of its cores and shared with layout,
 equivalence and formal runs on the other two (lint 45 s, `make test` with four
 jobs 2,232 s, `make coverage` 1,068 s, `make mutants` 152 s). That run
@@ -112,10 +112,12 @@ excluded as listed in `dv/coverage_waivers.txt`. All 62 cover points of
 the test plan are hit. The coverage builds took 521 s and the runs 542 s in
 the run above.
 
-Mutants from `make mutants`: 28 of 30 killed and 2 waived with their
-reasons in the table. `make mutants-equiv` proves both waived mutants equal
-to the design (264 s beside other jobs): m18 with eqy, and m27 with
-SymbiYosys under the control contract of the engine proofs, as listed below.
+Mutants from `make mutants`: 29 of 31 killed and 2 waived with their
+reasons in the table. The last full run had 30, and m41 (the probe engine's
+count of a second error in one cycle) was run alone with `make mutants
+ONLY=m41`. `make mutants-equiv` proves both waived mutants equal to the
+design (264 s beside other jobs): m18 with eqy, and m27 with SymbiYosys
+under the control contract of the engine proofs, as listed below.
 
 Formal from `make formal` (SymbiYosys at four entries, router at two
 channels), each proof unbounded unless a depth is given:
@@ -239,16 +241,15 @@ deliberately faulty variant fails on its named property.
   changes only while the engine is idle, with no input presented. The top
   does not prove that contract as one property. It rests on the control's
   drain and stop proofs and on the idle proofs of the other units. The
-  engine steps are proved at the formal configuration (four entries).
-- No simulation makes one probe engine report a read error and a chain
-  error in the same cycle, so a fault in how that engine counts the second
-  error would go unnoticed. The case can happen: the m27 proof reaches it
-  as a cover, in a model with the probe lists cut to free values, and the
-  engine has nothing that keeps a read error of one bucket from meeting the
-  chain error of another. `probe_err_count` releases the failing reads 8 cycles
-  before to 40 cycles after the chain error and never met it. Where the
-  stop's timing decides whether a chain error is counted, the specification
-  leaves it free and the test accepts either count.
+  proof runs at the formal configuration (four entries).
+- No top-level run makes one probe engine report a read error and a chain
+  error in the same cycle. `probe_err_count` releases the failing reads 8
+  cycles before to 40 cycles after the chain error and never met it. The
+  unit bench `tb_probe_err_pair` does, and checks that the engine counts
+  both, but the count through `ERR_COUNT` is then tested only with the
+  channel error words driven by the control bench. Where the stop's timing
+  decides whether a chain error is counted, the specification leaves it
+  free and the test accepts either count.
 - The probe buffer's matched-flag bypasses fire only in inner joins, where
   the flag does not change the output, so only assertions check them. The
   next-cycle read is hit twice in the directed sweep of `tb_probe_engine`.
