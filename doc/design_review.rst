@@ -239,8 +239,13 @@ about it and the test or run that covers it. Test names are those of
      - low
      - ``probe_err_count`` releases failing probe reads of one or more
        channels together and around a chain error and checks ``ERR_COUNT``
-       exactly. m27 still survives, as listed. m18 is proved equivalent.
-     - ``probe_err_count``, ``make mutants-equiv``
+       exactly. The channel reads the sum of extra errors only when both
+       engines report in one cycle, which the phase ownership rules out, so
+       m27 is proved equivalent under the engines' control contract, as is
+       m18 without one. ``tb_probe_err_pair`` makes one probe engine report a
+       read error and a chain error in one cycle and kills m41, which drops
+       the second of them.
+     - ``probe_err_count``, ``tb_probe_err_pair``, ``make mutants-equiv``
    * - E12
      - The top-level runs from a random start left control and the predicate
        out. A reset already low at time zero reaches a unit's clears only at
