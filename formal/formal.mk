@@ -28,6 +28,11 @@ FORMAL_RUNS := \
   probe.probe.walk \
   probe.probe.bound
 
+# The probe freeing bound and a cover of an entry freed after a hop
+FORMAL_RUNS += \
+  probe.probe.free \
+  probe.probe.freecover
+
 # The read bound at the latency of 4 needs a 42-step induction, too long for
 # CI on a loaded machine, so it runs on its own with a longer time-out
 FORMAL_SLOW_RUNS := \

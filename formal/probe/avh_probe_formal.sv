@@ -98,7 +98,24 @@ module avh_probe_formal
     output logic                         walk_moved,
     output logic [        1:0]           out_count,
     output logic                         out_full,
-    output logic                         out_empty
+    output logic                         out_empty,
+
+    // Walk and output steps
+    output logic                                 join_valid,
+    output logic [       Entries-1:0]            join_sel,
+    output logic                                 d_load,
+    output logic                                 d_issue,
+    output logic                                 list_last,
+    output logic                                 c_move,
+    output logic                                 emit_done,
+    output logic                                 e_end,
+    output logic                                 e_once,
+    output logic [SlotsPerBucket-1:0]            e_rest,
+    output logic                                 grant_walk,
+    output logic                                 grant_token,
+    output logic                                 grant_absent,
+    output logic                                 absent_turn,
+    output logic                                 walk_side_valid
 );
 
   avh_bram_req_t                bram_req        [BucketBeats];
@@ -200,6 +217,22 @@ module avh_probe_formal
   assign out_count = u_probe.u_out_queue.count_q;
   assign out_full = u_probe.u_out_queue.full_q;
   assign out_empty = u_probe.u_out_queue.empty_q;
+
+  assign join_valid = u_probe.s2_join;
+  assign join_sel = u_probe.join_sel;
+  assign d_load = u_probe.u_walk.d_load;
+  assign d_issue = u_probe.u_walk.d_issue;
+  assign list_last = u_probe.list_last;
+  assign c_move = u_probe.u_walk.c_move;
+  assign emit_done = u_probe.emit_done;
+  assign e_end = u_probe.u_walk.e_end_q;
+  assign e_once = u_probe.u_walk.e_once_q;
+  assign e_rest = u_probe.u_walk.e_rest_q;
+  assign grant_walk = u_probe.grant_walk;
+  assign grant_token = u_probe.grant_token;
+  assign grant_absent = u_probe.grant_absent;
+  assign absent_turn = u_probe.absent_turn_q;
+  assign walk_side_valid = u_probe.walk_side_valid_q;
 
   // A walk or output step this cycle
   assign walk_moved = u_probe.u_walk.d_load || u_probe.u_walk.d_issue || u_probe.u_walk.c_move ||

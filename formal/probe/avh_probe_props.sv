@@ -7,6 +7,9 @@ module avh_probe_props
     parameter int unsigned ReadBound = 40,  // reads complete within this many cycles
     parameter int unsigned SinkGap = 2,  // S: res_ready is high once in every S cycles
     parameter int unsigned WalkStall = 2,  // the walk holding work moves within this many cycles
+    parameter bit Freeing = 1'b0,  // add the freeing bound of the watched entry
+    parameter int unsigned WalkGap = 5,  // the walk ahead of a landed entry shrinks within this many cycles
+    parameter int unsigned TokenMax = 15,  // done tokens granted during one entry's life
     localparam int unsigned Entries = AvhCfgFormal.entries,
     localparam int unsigned EntW = $clog2(Entries)
 ) (
@@ -27,7 +30,8 @@ module avh_probe_props
     input logic          [            1:0]               r_resp,
     input logic                                          r_last,
     input logic          [BucketBeats-1:0][AxiDataW-1:0] bram_rdata,
-    input logic                                          res_ready
+    input logic                                          res_ready,
+    input logic          [       EntW-1:0]               watch  // the entry timed by the bounds
 );
 
   localparam int unsigned ReadCountW = 2;
@@ -122,6 +126,21 @@ module avh_probe_props
   logic         [        1:0]             out_count;
   logic                                   out_full;
   logic                                   out_empty;
+  logic                                   join_valid;
+  logic         [Entries-1:0]             join_sel;
+  logic                                   d_load;
+  logic                                   d_issue;
+  logic                                   list_last;
+  logic                                   c_move;
+  logic                                   emit_done;
+  logic                                   e_end;
+  logic                                   e_once;
+  logic         [SlotsPerBucket-1:0]      e_rest;
+  logic                                   grant_walk;
+  logic                                   grant_token;
+  logic                                   grant_absent;
+  logic                                   absent_turn;
+  logic                                   walk_side_valid;
 
   always_comb begin
     axi_rsp          = '0;
@@ -215,7 +234,22 @@ module avh_probe_props
       .walk_moved      (walk_moved),
       .out_count       (out_count),
       .out_full        (out_full),
-      .out_empty       (out_empty)
+      .out_empty       (out_empty),
+      .join_valid      (join_valid),
+      .join_sel        (join_sel),
+      .d_load          (d_load),
+      .d_issue         (d_issue),
+      .list_last       (list_last),
+      .c_move          (c_move),
+      .emit_done       (emit_done),
+      .e_end           (e_end),
+      .e_once          (e_once),
+      .e_rest          (e_rest),
+      .grant_walk      (grant_walk),
+      .grant_token     (grant_token),
+      .grant_absent    (grant_absent),
+      .absent_turn     (absent_turn),
+      .walk_side_valid (walk_side_valid)
   );
 
   // CONTROL: a phase starts, the owner changes and a stop ends only while the
@@ -469,7 +503,6 @@ module avh_probe_props
   // takes each address within Latency cycles and offers each beat within
   // Latency cycles in which its channel is not held by an untaken beat
   if (Bounded) begin : g_bound
-    logic [EntW-1:0] watch;  // the entry whose read is timed, free but fixed
     logic [WaitW-1:0] ar_wait_q;
     logic [WaitW-1:0] r_wait_q[Entries];
     logic [AgeW-1:0] age_q;
@@ -535,6 +568,206 @@ module avh_probe_props
     assert property (@(posedge clk) !rst_n || (32'(stall_q) < WalkStall));
     p_read_in_time :
     assert property (@(posedge clk) !rst_n || (32'(age_q) <= ReadBound));
+
+    // PROPERTY 6: the watched entry is freed within FreeBound cycles of its
+    // allocation, for chains of at most two buckets
+    if (Freeing) begin : g_free
+      localparam int unsigned Slots = AvhCfgFormal.slots;
+      localparam int unsigned LenW = $clog2(Slots + 1);
+      localparam int unsigned EmitMax = SlotsPerBucket + 1;  // records and finish of a compared probe
+      localparam int unsigned CompareCost = EmitMax + 1;
+      localparam int unsigned ProbeCost = EmitMax + 2;
+      localparam int unsigned EntryCost = ProbeCost * Slots + 2;
+      localparam int unsigned PhiMax = TokenMax + 1 + EmitMax + CompareCost + 1 +
+          Entries * EntryCost;
+      localparam int unsigned LandBound = WalkGap * (PhiMax + 1);
+      localparam int unsigned FreeBound = 2 * ReadBound + 2 * LandBound + 4;
+      localparam int unsigned PhiW = $clog2(PhiMax + 1) + 2;
+      localparam int unsigned LifeW = $clog2(FreeBound + 2);
+      localparam int unsigned TokenW = $clog2(TokenMax + 1);
+      localparam int unsigned StallCountW = $clog2(WalkGap + 2);
+
+      logic [       LenW-1:0] len_q                                            [Entries];
+      logic [       LenW-1:0] issued_q;  // probes issued in the current pass
+      logic [      LifeW-1:0] life_q;
+      logic [      LifeW-1:0] land_age_q;
+      logic                   hopped_q;
+      logic [     TokenW-1:0] tokens_q;
+      logic                   landed_q;
+      logic                   decided_q;  // chain decided, a chain error frees it a cycle later
+      logic [       PhiW-1:0] phi_q;
+      logic [StallCountW-1:0] stall_q;
+      logic                   watch_landed;
+      logic                   watch_reading;
+      logic [       PhiW-1:0] phi;  // walk steps left before the watched entry's chain decision
+      logic [StallCountW-1:0] stall;  // cycles since phi last fell
+
+      assign watch_landed  = landed[watch];
+      assign watch_reading = ent_ar_pend[watch] || ent_rd_out[watch];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          issued_q   <= '0;
+          life_q     <= '0;
+          land_age_q <= '0;
+          hopped_q   <= 1'b0;
+          tokens_q   <= '0;
+          landed_q   <= 1'b0;
+          decided_q  <= 1'b0;
+          phi_q      <= '0;
+          stall_q    <= '0;
+          for (int unsigned e = 0; e < Entries; e++) begin
+            len_q[e] <= '0;
+          end
+        end else begin
+          for (int unsigned e = 0; e < Entries; e++) begin
+            if (alloc_valid && (alloc_entry == EntW'(e))) begin
+              len_q[e] <= LenW'(1);
+            end else if (join_valid && join_sel[e]) begin
+              len_q[e] <= len_q[e] + 1'b1;
+            end
+          end
+          if (d_load) begin
+            issued_q <= '0;
+          end else if (d_issue) begin
+            issued_q <= issued_q + 1'b1;
+          end
+          if (ent_free[watch]) begin
+            life_q   <= '0;
+            hopped_q <= 1'b0;
+            tokens_q <= '0;
+          end else begin
+            if (life_q != '1) begin
+              life_q <= life_q + 1'b1;
+            end
+            if (hop_valid && (chain_entry == watch)) begin
+              hopped_q <= 1'b1;
+            end
+            if (grant_token) begin
+              tokens_q <= tokens_q + 1'b1;
+            end
+          end
+          if (!watch_landed) begin
+            land_age_q <= '0;
+          end else if (land_age_q != '1) begin
+            land_age_q <= land_age_q + 1'b1;
+          end
+          landed_q <= watch_landed;
+          decided_q <= watch_landed && (decided_q || (chain_valid && (chain_entry == watch)));
+          phi_q    <= phi;
+          stall_q  <= stall;
+        end
+      end
+
+      // Walk steps left: tokens, the chain decision, the emit, compare and
+      // dispatch stages and the landed entries up to the watched one. Only
+      // what is ahead of the watched entry's chain decision is counted.
+      logic [PhiW-1:0] emit_cost;
+      logic [PhiW-1:0] compare_cost;
+      logic [PhiW-1:0] dispatch_cost;
+      logic [PhiW-1:0] queue_cost;
+      logic [     1:0] rest_count;
+      logic            found;
+
+      always_comb begin
+        rest_count = '0;
+        for (int unsigned j = 0; j < SlotsPerBucket; j++) begin
+          rest_count += 2'(e_rest[j]);
+        end
+        emit_cost = '0;
+        if (e_valid) begin
+          emit_cost = PhiW'(rest_count) + PhiW'(1);
+          if ((rest_count == '0) && e_end && e_once) begin
+            emit_cost = PhiW'(2);
+          end
+        end
+        compare_cost = c_valid ? PhiW'(CompareCost) + PhiW'(c_last) : '0;
+        dispatch_cost = d_valid ?
+            PhiW'(1) + PhiW'(ProbeCost) * PhiW'(len_q[d_entry] - issued_q) : '0;
+        queue_cost = '0;
+        found = 1'b0;
+        for (int unsigned k = 0; k < Entries; k++) begin
+          if ((k < 32'(land_count)) && !found) begin
+            queue_cost += PhiW'(2) + PhiW'(ProbeCost) *
+                PhiW'(len_q[land_id[EntW'(land_rd_ptr+EntW'(k))]]);
+            found = (land_id[EntW'(land_rd_ptr+EntW'(k))] == watch);
+          end
+        end
+        phi = PhiW'(TokenMax) - PhiW'(tokens_q);
+        if (decided_q) begin
+          phi += '0;
+        end else if (chain_valid && (chain_entry == watch)) begin
+          phi += PhiW'(1);
+        end else if (c_valid && c_last && (c_entry == watch)) begin
+          phi += PhiW'(chain_valid) + emit_cost + compare_cost;
+        end else if (d_valid && (d_entry == watch)) begin
+          phi += PhiW'(chain_valid) + emit_cost + compare_cost + dispatch_cost;
+        end else begin
+          phi += PhiW'(chain_valid) + emit_cost + compare_cost + dispatch_cost + queue_cost;
+        end
+        stall = (!landed_q || (phi < phi_q)) ? '0 : stall_q + 1'b1;
+      end
+
+      // Chains of at most two buckets: the watched entry hops once at most
+      assume property (@(posedge clk) !(hop_valid && (chain_entry == watch) && hopped_q));
+      // The probe lists are cut: a pass ends on the last probe joined to its entry
+      assume property (@(posedge clk)
+        !d_valid || (list_last == ((issued_q + 1'b1) == len_q[d_entry])));
+      // The done tokens are cut: at most TokenMax go out during one entry's life
+      assume property (@(posedge clk) !(grant_token && (32'(tokens_q) >= TokenMax)));
+
+      for (genvar e = 0; e < Entries; e++) begin : g_list
+        // The buffer is cut: no list holds more probes than there are slots
+        assume property (@(posedge clk) !(join_valid && join_sel[e] && (32'(len_q[e]) >= Slots)));
+
+        f_len :
+        assert property (@(posedge clk)
+          !rst_n || ent_free[e] || ((len_q[e] != '0) && (32'(len_q[e]) <= Slots)));
+      end
+
+      f_issued :
+      assert property (@(posedge clk) !rst_n || !d_valid || (issued_q < len_q[d_entry]));
+      f_tokens :
+      assert property (@(posedge clk) !rst_n || (32'(tokens_q) <= TokenMax));
+      // Phi never grows while the watched entry is landed and falls at least
+      // once in every WalkGap cycles, so the entry stays landed for at most
+      // WalkGap cycles per step of phi at its landing
+      f_decided :
+      assert property (@(posedge clk) !rst_n || !decided_q || !watch_landed || halted);
+      f_phi_max :
+      assert property (@(posedge clk) !rst_n || !watch_landed || (32'(phi) <= PhiMax));
+      f_phi_down :
+      assert property (@(posedge clk) !rst_n || !(watch_landed && landed_q) || (phi <= phi_q));
+      f_walk_gap :
+      assert property (@(posedge clk) !rst_n || !watch_landed || (32'(stall) < WalkGap));
+      f_land_age :
+      assert property (@(posedge clk)
+        !rst_n || !watch_landed ||
+          (32'(land_age_q) + WalkGap * 32'(phi) <= WalkGap * PhiMax + 32'(stall)));
+      f_land_bound :
+      assert property (@(posedge clk) !rst_n || !watch_landed || (32'(land_age_q) <= LandBound));
+      f_read_first :
+      assert property (@(posedge clk)
+        !rst_n || hopped_q || !watch_reading || (32'(life_q) == 32'(age_q)));
+      f_land_first :
+      assert property (@(posedge clk)
+        !rst_n || hopped_q || !watch_landed ||
+          (32'(life_q) <= ReadBound + 1 + 32'(land_age_q)));
+      f_read_second :
+      assert property (@(posedge clk)
+        !rst_n || !hopped_q || !watch_reading ||
+          (32'(life_q) <= ReadBound + LandBound + 3 + 32'(age_q)));
+      f_land_second :
+      assert property (@(posedge clk)
+        !rst_n || !hopped_q || !watch_landed ||
+          (32'(life_q) <= 2 * ReadBound + LandBound + 4 + 32'(land_age_q)));
+
+      p_freed_in_time :
+      assert property (@(posedge clk) !rst_n || (32'(life_q) <= FreeBound));
+
+      c_freed_after_hop :
+      cover property (@(posedge clk) rst_n && hopped_q && release_valid && (chain_entry == watch));
+    end
   end
 
   // COVERS

@@ -5,6 +5,8 @@ cover safe
 bound live timed
 bound4 live timed
 walk live
+free live
+freecover live
 
 [options]
 prove: mode prove
@@ -19,6 +21,10 @@ bound4: mode prove
 bound4: depth 42
 walk: mode prove
 walk: depth 6
+free: mode prove
+free: depth 8
+freecover: mode cover
+freecover: depth 40
 
 [engines]
 prove: smtbmc yices
@@ -27,6 +33,8 @@ cover: smtbmc yices
 bound: smtbmc bitwuzla
 bound4: smtbmc bitwuzla
 walk: smtbmc bitwuzla
+free: smtbmc bitwuzla
+freecover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions avh_pkg.sv avh_fifo.sv avh_free_pick.sv avh_rr_arb.sv avh_ram_1r1w.sv avh_probe_table.sv avh_probe_buffer.sv avh_probe_walk.sv avh_probe_batches.sv avh_probe_engine.sv avh_probe_formal.sv --top avh_probe_formal
@@ -39,6 +47,8 @@ safe: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props
 bound: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1 -G Latency=2 -G ReadBound=20
 bound4: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1
 walk: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1
+free: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1 -G Latency=2 -G ReadBound=20 -G Freeing=1
+freecover: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1 -G Latency=2 -G ReadBound=20 -G Freeing=1
 prep -flatten -top avh_probe_props
 memory_map
 opt -full
@@ -48,6 +58,10 @@ timed: chformal -assert2assume c:* c:*p_read_in_time %d
 timed: chformal -remove c:*p_walk_moves
 walk: chformal -assert2assume c:* c:*p_walk_moves %d
 walk: chformal -remove c:*p_read_in_time
+free: chformal -assert2assume c:* c:*g_free* %d
+free: chformal -remove c:*p_walk_moves
+freecover: chformal -assert2assume c:*
+freecover: chformal -remove -cover c:* c:*c_freed_after_hop %d
 
 [files]
 ../../rtl/avh_pkg.sv
