@@ -38,6 +38,10 @@ FORMAL_RUNS += \
 FORMAL_SLOW_RUNS := \
   probe.probe.bound4
 
+# The freeing bound at the latency of 4 takes the read bound of bound4
+FORMAL_SLOW_RUNS += \
+  probe.probe.free4
+
 .PHONY: formal formal-slow $(FORMAL_RUNS:%=formal-%) $(FORMAL_SLOW_RUNS:%=formal-%)
 
 formal: $(FORMAL_RUNS:%=formal-%)

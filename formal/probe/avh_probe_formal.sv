@@ -115,7 +115,11 @@ module avh_probe_formal
     output logic                                 grant_token,
     output logic                                 grant_absent,
     output logic                                 absent_turn,
-    output logic                                 walk_side_valid
+    output logic                                 walk_side_valid,
+    output logic                                 bram_read,
+    output logic                                 next_ok,
+    output logic                                 chain_next,
+    output logic [        EpochW-1:0]            epoch_used
 );
 
   avh_bram_req_t                bram_req        [BucketBeats];
@@ -233,6 +237,10 @@ module avh_probe_formal
   assign grant_absent = u_probe.grant_absent;
   assign absent_turn = u_probe.absent_turn_q;
   assign walk_side_valid = u_probe.walk_side_valid_q;
+  assign bram_read = u_probe.bram_read;
+  assign next_ok = u_probe.u_walk.next_ok;
+  assign chain_next = u_probe.u_walk.chain_next_q;
+  assign epoch_used = u_probe.epoch_q;
 
   // A walk or output step this cycle
   assign walk_moved = u_probe.u_walk.d_load || u_probe.u_walk.d_issue || u_probe.u_walk.c_move ||

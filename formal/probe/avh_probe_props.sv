@@ -141,6 +141,10 @@ module avh_probe_props
   logic                                   grant_absent;
   logic                                   absent_turn;
   logic                                   walk_side_valid;
+  logic                                   bram_read;
+  logic                                   next_ok;
+  logic                                   chain_next;
+  logic         [     EpochW-1:0]         epoch_used;
 
   always_comb begin
     axi_rsp          = '0;
@@ -249,7 +253,11 @@ module avh_probe_props
       .grant_token     (grant_token),
       .grant_absent    (grant_absent),
       .absent_turn     (absent_turn),
-      .walk_side_valid (walk_side_valid)
+      .walk_side_valid (walk_side_valid),
+      .bram_read       (bram_read),
+      .next_ok         (next_ok),
+      .chain_next      (chain_next),
+      .epoch_used      (epoch_used)
   );
 
   // CONTROL: a phase starts, the owner changes and a stop ends only while the
@@ -573,13 +581,11 @@ module avh_probe_props
     // allocation, for chains of at most two buckets
     if (Freeing) begin : g_free
       localparam int unsigned Slots = AvhCfgFormal.slots;
-      localparam int unsigned LenW = $clog2(Slots + 1);
-      localparam int unsigned EmitMax = SlotsPerBucket + 1;  // records and finish of a compared probe
+      localparam int unsigned CountW = $clog2(Slots + 1);
+      localparam int unsigned EmitMax = SlotsPerBucket;  // records of a compared probe, or its finish
       localparam int unsigned CompareCost = EmitMax + 1;
       localparam int unsigned ProbeCost = EmitMax + 2;
-      localparam int unsigned EntryCost = ProbeCost * Slots + 2;
-      localparam int unsigned PhiMax = TokenMax + 1 + EmitMax + CompareCost + 1 +
-          Entries * EntryCost;
+      localparam int unsigned PhiMax = TokenMax + 1 + EmitMax + 2 * Entries + ProbeCost * Slots;
       localparam int unsigned LandBound = WalkGap * (PhiMax + 1);
       localparam int unsigned FreeBound = 2 * ReadBound + 2 * LandBound + 4;
       localparam int unsigned PhiW = $clog2(PhiMax + 1) + 2;
@@ -587,8 +593,11 @@ module avh_probe_props
       localparam int unsigned TokenW = $clog2(TokenMax + 1);
       localparam int unsigned StallCountW = $clog2(WalkGap + 2);
 
-      logic [       LenW-1:0] len_q                                            [Entries];
-      logic [       LenW-1:0] issued_q;  // probes issued in the current pass
+      logic [     CountW-1:0] probes_q                                         [Entries];  // joined, not released
+      logic [     CountW-1:0] pass_q;  // probes of the current pass
+      logic [     CountW-1:0] issued_q;  // probes issued in the current pass
+      logic [       EntW-1:0] e_owner_q;
+      logic                   orphan_q;  // the emit stage's entry is freed
       logic [      LifeW-1:0] life_q;
       logic [      LifeW-1:0] land_age_q;
       logic                   hopped_q;
@@ -599,15 +608,33 @@ module avh_probe_props
       logic [StallCountW-1:0] stall_q;
       logic                   watch_landed;
       logic                   watch_reading;
+      logic [    Entries-1:0] emit_final;  // final probe of the entry in the emit stage
+      logic                   release_emit;
+      logic [           31:0] held;  // probes holding a buffer slot
+      logic [           31:0] ahead;  // probes not yet compared, in the walk order
       logic [       PhiW-1:0] phi;  // walk steps left before the watched entry's chain decision
       logic [StallCountW-1:0] stall;  // cycles since phi last fell
 
       assign watch_landed  = landed[watch];
       assign watch_reading = ent_ar_pend[watch] || ent_rd_out[watch];
+      assign release_emit  = emit_done && e_end && !orphan_q;
+
+      always_comb begin
+        held = 32'(reserved) + 32'(e_valid && e_end && orphan_q);
+        for (int unsigned e = 0; e < Entries; e++) begin
+          emit_final[e] = e_valid && e_end && !orphan_q && (e_owner_q == EntW'(e));
+          if (!ent_free[e]) begin
+            held += 32'(probes_q[e]);
+          end
+        end
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          pass_q     <= '0;
           issued_q   <= '0;
+          e_owner_q  <= '0;
+          orphan_q   <= 1'b0;
           life_q     <= '0;
           land_age_q <= '0;
           hopped_q   <= 1'b0;
@@ -617,20 +644,31 @@ module avh_probe_props
           phi_q      <= '0;
           stall_q    <= '0;
           for (int unsigned e = 0; e < Entries; e++) begin
-            len_q[e] <= '0;
+            probes_q[e] <= '0;
           end
         end else begin
           for (int unsigned e = 0; e < Entries; e++) begin
-            if (alloc_valid && (alloc_entry == EntW'(e))) begin
-              len_q[e] <= LenW'(1);
+            if (drop) begin
+              probes_q[e] <= '0;
+            end else if (alloc_valid && (alloc_entry == EntW'(e))) begin
+              probes_q[e] <= CountW'(1);
             end else if (join_valid && join_sel[e]) begin
-              len_q[e] <= len_q[e] + 1'b1;
+              probes_q[e] <= probes_q[e] + 1'b1;
+            end else if (release_emit && (e_owner_q == EntW'(e))) begin
+              probes_q[e] <= probes_q[e] - 1'b1;
             end
           end
           if (d_load) begin
+            pass_q   <= probes_q[land_id[land_rd_ptr]];
             issued_q <= '0;
           end else if (d_issue) begin
             issued_q <= issued_q + 1'b1;
+          end
+          if (c_move) begin
+            e_owner_q <= c_entry;
+            orphan_q  <= 1'b0;
+          end else if (release_valid && (chain_entry == e_owner_q)) begin
+            orphan_q <= 1'b1;
           end
           if (ent_free[watch]) begin
             life_q   <= '0;
@@ -666,6 +704,7 @@ module avh_probe_props
       logic [PhiW-1:0] compare_cost;
       logic [PhiW-1:0] dispatch_cost;
       logic [PhiW-1:0] queue_cost;
+      logic [    31:0] queue_probes;
       logic [     1:0] rest_count;
       logic            found;
 
@@ -676,23 +715,24 @@ module avh_probe_props
         end
         emit_cost = '0;
         if (e_valid) begin
-          emit_cost = PhiW'(rest_count) + PhiW'(1);
-          if ((rest_count == '0) && e_end && e_once) begin
-            emit_cost = PhiW'(2);
-          end
+          emit_cost = (rest_count == '0) ? PhiW'(1) : PhiW'(rest_count);
         end
         compare_cost = c_valid ? PhiW'(CompareCost) + PhiW'(c_last) : '0;
-        dispatch_cost = d_valid ?
-            PhiW'(1) + PhiW'(ProbeCost) * PhiW'(len_q[d_entry] - issued_q) : '0;
+        dispatch_cost = d_valid ? PhiW'(1) + PhiW'(ProbeCost) * PhiW'(pass_q - issued_q) : '0;
         queue_cost = '0;
+        queue_probes = '0;
         found = 1'b0;
         for (int unsigned k = 0; k < Entries; k++) begin
-          if ((k < 32'(land_count)) && !found) begin
-            queue_cost += PhiW'(2) + PhiW'(ProbeCost) *
-                PhiW'(len_q[land_id[EntW'(land_rd_ptr+EntW'(k))]]);
-            found = (land_id[EntW'(land_rd_ptr+EntW'(k))] == watch);
+          if (k < 32'(land_count)) begin
+            if (!found) begin
+              queue_cost += PhiW'(2) + PhiW'(ProbeCost) *
+                  PhiW'(probes_q[land_id[EntW'(land_rd_ptr+EntW'(k))]]);
+            end
+            queue_probes += 32'(probes_q[land_id[EntW'(land_rd_ptr+EntW'(k))]]);
+            found |= (land_id[EntW'(land_rd_ptr+EntW'(k))] == watch);
           end
         end
+        ahead = queue_probes + 32'(c_valid) + (d_valid ? 32'(pass_q - issued_q) : '0);
         phi = PhiW'(TokenMax) - PhiW'(tokens_q);
         if (decided_q) begin
           phi += '0;
@@ -710,25 +750,57 @@ module avh_probe_props
 
       // Chains of at most two buckets: the watched entry hops once at most
       assume property (@(posedge clk) !(hop_valid && (chain_entry == watch) && hopped_q));
-      // The probe lists are cut: a pass ends on the last probe joined to its entry
+      // The probe lists are cut: a pass walks the probes of its entry not yet released
       assume property (@(posedge clk)
-        !d_valid || (list_last == ((issued_q + 1'b1) == len_q[d_entry])));
+        !d_valid || (list_last == ((issued_q + 1'b1) == pass_q)));
+      // The slot credit is cut: the probes in the lookup stages, in the lists
+      // of entries in use and the final probe of a freed entry in the emit
+      // stage take at most every slot
+      assume property (@(posedge clk) !rst_n || drop || (held <= Slots));
       // The done tokens are cut: at most TokenMax go out during one entry's life
       assume property (@(posedge clk) !(grant_token && (32'(tokens_q) >= TokenMax)));
+      // The bucket RAM keeps its read data until the next read
+      assume property (@(posedge clk) init_q || $past(bram_read) || (bram_rdata == $past(bram_rdata)));
 
-      for (genvar e = 0; e < Entries; e++) begin : g_list
-        // The buffer is cut: no list holds more probes than there are slots
-        assume property (@(posedge clk) !(join_valid && join_sel[e] && (32'(len_q[e]) >= Slots)));
-
-        f_len :
+      for (genvar e = 0; e < Entries; e++) begin : g_entry
+        f_final_pass :
         assert property (@(posedge clk)
-          !rst_n || ent_free[e] || ((len_q[e] != '0) && (32'(len_q[e]) <= Slots)));
+          !rst_n || !emit_final[e] || (!ent_free[e] && !queued[e] && !ent_open[e] &&
+            !ent_ar_pend[e] && !ent_rd_out[e] && !(d_valid && (d_entry == EntW'(e)) && d_first)));
+        f_kept :
+        assert property (@(posedge clk)
+          !rst_n || drop || ent_free[e] ||
+            !(queued[e] || ent_open[e] || ent_ar_pend[e] || ent_rd_out[e]) ||
+            (probes_q[e] != '0));
+        f_final_image :
+        assert property (@(posedge clk)
+          !rst_n || !emit_final[e] || !next_ok ||
+            !((d_valid && (d_entry == EntW'(e))) || (c_valid && (c_entry == EntW'(e)))));
       end
 
-      f_issued :
-      assert property (@(posedge clk) !rst_n || !d_valid || (issued_q < len_q[d_entry]));
+      f_epoch :
+      assert property (@(posedge clk)
+        !rst_n || init_q || !$past(rst_n) || (epoch_used == epoch));
+      f_final_chain :
+      assert property (@(posedge clk)
+        !rst_n || !(chain_valid && chain_next && emit_final[chain_entry]));
+      f_first :
+      assert property (@(posedge clk)
+        !rst_n || !d_valid || !d_first || ((issued_q == '0) && !(c_valid && (c_entry == d_entry))));
+      f_dispatch :
+      assert property (@(posedge clk)
+        !rst_n || drop || !d_valid || ((issued_q < pass_q) &&
+          (32'(pass_q - issued_q) + 32'(c_valid && (c_entry == d_entry)) +
+            32'(emit_final[d_entry]) <= 32'(probes_q[d_entry]))));
+      f_compare :
+      assert property (@(posedge clk)
+        !rst_n || drop || !(c_valid && c_last) ||
+          (1 + 32'(emit_final[c_entry]) <= 32'(probes_q[c_entry])));
+      f_queue :
+      assert property (@(posedge clk) !rst_n || drop || (ahead <= Slots));
       f_tokens :
       assert property (@(posedge clk) !rst_n || (32'(tokens_q) <= TokenMax));
+
       // Phi never grows while the watched entry is landed and falls at least
       // once in every WalkGap cycles, so the entry stays landed for at most
       // WalkGap cycles per step of phi at its landing

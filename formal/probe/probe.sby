@@ -5,8 +5,9 @@ cover safe
 bound live timed
 bound4 live timed
 walk live
-free live
+free live freeing
 freecover live
+free4 live freeing
 
 [options]
 prove: mode prove
@@ -25,6 +26,8 @@ free: mode prove
 free: depth 8
 freecover: mode cover
 freecover: depth 40
+free4: mode prove
+free4: depth 8
 
 [engines]
 prove: smtbmc yices
@@ -35,6 +38,7 @@ bound4: smtbmc bitwuzla
 walk: smtbmc bitwuzla
 free: smtbmc bitwuzla
 freecover: smtbmc yices
+free4: smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions avh_pkg.sv avh_fifo.sv avh_free_pick.sv avh_rr_arb.sv avh_ram_1r1w.sv avh_probe_table.sv avh_probe_buffer.sv avh_probe_walk.sv avh_probe_batches.sv avh_probe_engine.sv avh_probe_formal.sv --top avh_probe_formal
@@ -49,6 +53,7 @@ bound4: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounde
 walk: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1
 free: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1 -G Latency=2 -G ReadBound=20 -G Freeing=1
 freecover: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1 -G Latency=2 -G ReadBound=20 -G Freeing=1
+free4: read_slang avh_pkg.sv avh_probe_props.sv --top avh_probe_props -G Bounded=1 -G Freeing=1
 prep -flatten -top avh_probe_props
 memory_map
 opt -full
@@ -58,8 +63,10 @@ timed: chformal -assert2assume c:* c:*p_read_in_time %d
 timed: chformal -remove c:*p_walk_moves
 walk: chformal -assert2assume c:* c:*p_walk_moves %d
 walk: chformal -remove c:*p_read_in_time
-free: chformal -assert2assume c:* c:*g_free* %d
-free: chformal -remove c:*p_walk_moves
+# The freeing tasks take the read bound as given too, and their cover
+# assumes every proved property
+freeing: chformal -assert2assume c:* c:*g_free* %d
+freeing: chformal -remove c:*p_walk_moves
 freecover: chformal -assert2assume c:*
 freecover: chformal -remove -cover c:* c:*c_freed_after_hop %d
 
