@@ -31,7 +31,7 @@ module avh_probe_props
     input logic                                          r_last,
     input logic          [BucketBeats-1:0][AxiDataW-1:0] bram_rdata,
     input logic                                          res_ready,
-    input logic          [       EntW-1:0]               watch  // the entry timed by the bounds
+    input logic          [       EntW-1:0]               watch
 );
 
   localparam int unsigned ReadCountW = 2;
@@ -56,95 +56,95 @@ module avh_probe_props
   assume property (@(posedge clk) init_q || (chan_cfg == $past(chan_cfg)));
 
   // ENGINE
-  avh_axi_req_t                           axi_req;
-  avh_axi_rsp_t                           axi_rsp;
-  logic                                   in_ready;
-  logic                                   res_valid;
-  logic                                   idle;
-  logic         [Entries-1:0]             ent_free;
-  logic         [Entries-1:0]             ent_open;
-  logic         [Entries-1:0]             ent_ar_pend;
-  logic         [Entries-1:0]             ent_rd_out;
-  logic         [Entries-1:0][IndexW-1:0] ent_tag;
-  logic                                   alloc_valid;
-  logic         [   EntW-1:0]             alloc_entry;
-  logic                                   release_valid;
-  logic                                   hop_valid;
-  logic         [   EntW-1:0]             chain_entry;
-  logic                                   drop;
-  logic                                   halted;
-  logic         [Entries-1:0]             ent_rd_err;
-  logic                                   s1_valid;
-  avh_entry_t                             s1_entry;
-  logic                                   s2_valid;
-  logic                                   s2_normal;
-  logic                                   s2_absent;
-  logic         [ IndexW-1:0]             s2_index;
-  logic         [Entries-1:0]             s2_hit;
-  logic                                   s2_bypass;
-  logic                                   last_alloc;
-  logic         [   EntW-1:0]             last_alloc_entry;
-  logic         [     EntW:0]             credit;
-  logic                                   cand_valid;
-  logic         [   EntW-1:0]             cand;
-  logic         [Entries-1:0]             cand_hot;
-  logic                                   alloc_held;
-  logic         [   EntW-1:0]             alloc_held_entry;
-  logic         [     EntW:0]             new_count;
-  logic         [   EntW-1:0]             new_rd_ptr;
-  logic         [   EntW-1:0]             new_wr_ptr;
-  logic                                   new_full;
-  logic                                   new_empty;
-  logic         [Entries-1:0][  EntW-1:0] new_id;
-  logic         [     EntW:0]             hop_count;
-  logic         [   EntW-1:0]             hop_rd_ptr;
-  logic         [   EntW-1:0]             hop_wr_ptr;
-  logic                                   hop_full;
-  logic                                   hop_empty;
-  logic         [Entries-1:0][  EntW-1:0] hop_id;
-  logic                                   r_held;
-  logic         [   EntW-1:0]             r_held_entry;
-  logic                                   r_held_last;
-  logic                                   ar_held;
-  logic         [   EntW-1:0]             ar_held_entry;
-  logic         [     EntW:0]             land_count;
-  logic         [   EntW-1:0]             land_rd_ptr;
-  logic         [   EntW-1:0]             land_wr_ptr;
-  logic                                   land_full;
-  logic                                   land_empty;
-  logic         [Entries-1:0][  EntW-1:0] land_id;
-  logic                                   d_valid;
-  logic         [   EntW-1:0]             d_entry;
-  logic                                   d_first;
-  logic                                   c_valid;
-  logic         [   EntW-1:0]             c_entry;
-  logic                                   c_last;
-  logic                                   e_valid;
-  logic                                   chain_valid;
-  logic                                   chain_err;
-  logic                                   walk_moved;
-  logic         [        1:0]             out_count;
-  logic                                   out_full;
-  logic                                   out_empty;
-  logic                                   join_valid;
-  logic         [Entries-1:0]             join_sel;
-  logic                                   d_load;
-  logic                                   d_issue;
-  logic                                   list_last;
-  logic                                   c_move;
-  logic                                   emit_done;
-  logic                                   e_end;
-  logic                                   e_once;
-  logic         [SlotsPerBucket-1:0]      e_rest;
-  logic                                   grant_walk;
-  logic                                   grant_token;
-  logic                                   grant_absent;
-  logic                                   absent_turn;
-  logic                                   walk_side_valid;
-  logic                                   bram_read;
-  logic                                   next_ok;
-  logic                                   chain_next;
-  logic         [     EpochW-1:0]         epoch_used;
+  avh_axi_req_t                                  axi_req;
+  avh_axi_rsp_t                                  axi_rsp;
+  logic                                          in_ready;
+  logic                                          res_valid;
+  logic                                          idle;
+  logic         [       Entries-1:0]             ent_free;
+  logic         [       Entries-1:0]             ent_open;
+  logic         [       Entries-1:0]             ent_ar_pend;
+  logic         [       Entries-1:0]             ent_rd_out;
+  logic         [       Entries-1:0][IndexW-1:0] ent_tag;
+  logic                                          alloc_valid;
+  logic         [          EntW-1:0]             alloc_entry;
+  logic                                          release_valid;
+  logic                                          hop_valid;
+  logic         [          EntW-1:0]             chain_entry;
+  logic                                          drop;
+  logic                                          halted;
+  logic         [       Entries-1:0]             ent_rd_err;
+  logic                                          s1_valid;
+  avh_entry_t                                    s1_entry;
+  logic                                          s2_valid;
+  logic                                          s2_normal;
+  logic                                          s2_absent;
+  logic         [        IndexW-1:0]             s2_index;
+  logic         [       Entries-1:0]             s2_hit;
+  logic                                          s2_bypass;
+  logic                                          last_alloc;
+  logic         [          EntW-1:0]             last_alloc_entry;
+  logic         [            EntW:0]             credit;
+  logic                                          cand_valid;
+  logic         [          EntW-1:0]             cand;
+  logic         [       Entries-1:0]             cand_hot;
+  logic                                          alloc_held;
+  logic         [          EntW-1:0]             alloc_held_entry;
+  logic         [            EntW:0]             new_count;
+  logic         [          EntW-1:0]             new_rd_ptr;
+  logic         [          EntW-1:0]             new_wr_ptr;
+  logic                                          new_full;
+  logic                                          new_empty;
+  logic         [       Entries-1:0][  EntW-1:0] new_id;
+  logic         [            EntW:0]             hop_count;
+  logic         [          EntW-1:0]             hop_rd_ptr;
+  logic         [          EntW-1:0]             hop_wr_ptr;
+  logic                                          hop_full;
+  logic                                          hop_empty;
+  logic         [       Entries-1:0][  EntW-1:0] hop_id;
+  logic                                          r_held;
+  logic         [          EntW-1:0]             r_held_entry;
+  logic                                          r_held_last;
+  logic                                          ar_held;
+  logic         [          EntW-1:0]             ar_held_entry;
+  logic         [            EntW:0]             land_count;
+  logic         [          EntW-1:0]             land_rd_ptr;
+  logic         [          EntW-1:0]             land_wr_ptr;
+  logic                                          land_full;
+  logic                                          land_empty;
+  logic         [       Entries-1:0][  EntW-1:0] land_id;
+  logic                                          d_valid;
+  logic         [          EntW-1:0]             d_entry;
+  logic                                          d_first;
+  logic                                          c_valid;
+  logic         [          EntW-1:0]             c_entry;
+  logic                                          c_last;
+  logic                                          e_valid;
+  logic                                          chain_valid;
+  logic                                          chain_err;
+  logic                                          walk_moved;
+  logic         [               1:0]             out_count;
+  logic                                          out_full;
+  logic                                          out_empty;
+  logic                                          join_valid;
+  logic         [       Entries-1:0]             join_sel;
+  logic                                          d_load;
+  logic                                          d_issue;
+  logic                                          list_last;
+  logic                                          c_move;
+  logic                                          emit_done;
+  logic                                          e_end;
+  logic                                          e_once;
+  logic         [SlotsPerBucket-1:0]             e_rest;
+  logic                                          grant_walk;
+  logic                                          grant_token;
+  logic                                          grant_absent;
+  logic                                          absent_turn;
+  logic                                          walk_side_valid;
+  logic                                          bram_read;
+  logic                                          next_ok;
+  logic                                          chain_next;
+  logic         [        EpochW-1:0]             epoch_used;
 
   always_comb begin
     axi_rsp          = '0;
@@ -512,8 +512,8 @@ module avh_probe_props
   // Latency cycles in which its channel is not held by an untaken beat
   if (Bounded) begin : g_bound
     logic [WaitW-1:0] ar_wait_q;
-    logic [WaitW-1:0] r_wait_q[Entries];
-    logic [AgeW-1:0] age_q;
+    logic [WaitW-1:0] r_wait_q  [Entries];
+    logic [ AgeW-1:0] age_q;
 
     assume property (@(posedge clk) init_q || (watch == $past(watch)));
 
@@ -593,26 +593,26 @@ module avh_probe_props
       localparam int unsigned TokenW = $clog2(TokenMax + 1);
       localparam int unsigned StallCountW = $clog2(WalkGap + 2);
 
-      logic [     CountW-1:0] probes_q                                         [Entries];  // joined, not released
-      logic [     CountW-1:0] pass_q;  // probes of the current pass
-      logic [     CountW-1:0] issued_q;  // probes issued in the current pass
-      logic [       EntW-1:0] e_owner_q;
-      logic                   orphan_q;  // the emit stage's entry is freed
-      logic [      LifeW-1:0] life_q;
-      logic [      LifeW-1:0] land_age_q;
-      logic                   hopped_q;
-      logic [     TokenW-1:0] tokens_q;
-      logic                   landed_q;
-      logic                   decided_q;  // chain decided, a chain error frees it a cycle later
-      logic [       PhiW-1:0] phi_q;
+      logic [CountW-1:0] probes_q[Entries];  // joined, not released
+      logic [CountW-1:0] pass_q;  // probes of the current pass
+      logic [CountW-1:0] issued_q;  // probes issued in the current pass
+      logic [EntW-1:0] e_owner_q;
+      logic orphan_q;  // the emit stage's entry is freed
+      logic [LifeW-1:0] life_q;
+      logic [LifeW-1:0] land_age_q;
+      logic hopped_q;
+      logic [TokenW-1:0] tokens_q;
+      logic landed_q;
+      logic decided_q;  // chain decided, a chain error frees it a cycle later
+      logic [PhiW-1:0] phi_q;
       logic [StallCountW-1:0] stall_q;
-      logic                   watch_landed;
-      logic                   watch_reading;
-      logic [    Entries-1:0] emit_final;  // final probe of the entry in the emit stage
-      logic                   release_emit;
-      logic [           31:0] held;  // probes holding a buffer slot
-      logic [           31:0] ahead;  // probes not yet compared, in the walk order
-      logic [       PhiW-1:0] phi;  // walk steps left before the watched entry's chain decision
+      logic watch_landed;
+      logic watch_reading;
+      logic [Entries-1:0] emit_final;  // final probe of the entry in the emit stage
+      logic release_emit;
+      logic [31:0] held;  // probes holding a buffer slot
+      logic [31:0] ahead;  // probes not yet compared, in the walk order
+      logic [PhiW-1:0] phi;  // walk steps left before the watched entry's chain decision
       logic [StallCountW-1:0] stall;  // cycles since phi last fell
 
       assign watch_landed  = landed[watch];
@@ -733,7 +733,7 @@ module avh_probe_props
           end
         end
         ahead = queue_probes + 32'(c_valid) + (d_valid ? 32'(pass_q - issued_q) : '0);
-        phi = PhiW'(TokenMax) - PhiW'(tokens_q);
+        phi   = PhiW'(TokenMax) - PhiW'(tokens_q);
         if (decided_q) begin
           phi += '0;
         end else if (chain_valid && (chain_entry == watch)) begin
@@ -751,8 +751,7 @@ module avh_probe_props
       // Chains of at most two buckets: the watched entry hops once at most
       assume property (@(posedge clk) !(hop_valid && (chain_entry == watch) && hopped_q));
       // The probe lists are cut: a pass walks the probes of its entry not yet released
-      assume property (@(posedge clk)
-        !d_valid || (list_last == ((issued_q + 1'b1) == pass_q)));
+      assume property (@(posedge clk) !d_valid || (list_last == ((issued_q + 1'b1) == pass_q)));
       // The slot credit is cut: the probes in the lookup stages, in the lists
       // of entries in use and the final probe of a freed entry in the emit
       // stage take at most every slot
@@ -760,7 +759,11 @@ module avh_probe_props
       // The done tokens are cut: at most TokenMax go out during one entry's life
       assume property (@(posedge clk) !(grant_token && (32'(tokens_q) >= TokenMax)));
       // The bucket RAM keeps its read data until the next read
-      assume property (@(posedge clk) init_q || $past(bram_read) || (bram_rdata == $past(bram_rdata)));
+      assume property (@(posedge clk) init_q || $past(
+          bram_read
+      ) || (bram_rdata == $past(
+          bram_rdata
+      )));
 
       for (genvar e = 0; e < Entries; e++) begin : g_entry
         f_final_pass :
@@ -779,8 +782,7 @@ module avh_probe_props
       end
 
       f_epoch :
-      assert property (@(posedge clk)
-        !rst_n || init_q || !$past(rst_n) || (epoch_used == epoch));
+      assert property (@(posedge clk) !rst_n || init_q || !$past(rst_n) || (epoch_used == epoch));
       f_final_chain :
       assert property (@(posedge clk)
         !rst_n || !(chain_valid && chain_next && emit_final[chain_entry]));
