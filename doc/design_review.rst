@@ -265,6 +265,8 @@ about it and the test or run that covers it. Test names are those of
      - low
      - The record count is proved unbounded in two tasks. ``make formal``
        proves the read bound for a memory latency of at most 2, and
-       ``make formal-slow`` keeps the proof at 4. The freeing bound is still
-       derived from two proofs, as listed.
+       ``make formal-slow`` keeps the proof at 4. The freeing bound is
+       proved as one property at a latency of 2, under the assumptions
+       listed in *Formal proofs*, section *Freeing bound*.
      - ``build/writes.sby records`` and ``count``, ``probe/probe.sby bound``
+       and ``free``

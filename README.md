@@ -66,7 +66,7 @@ size (2.3 million cells) is synthesized and timed only.
 | `make elab` | synthesis read of both builds: no latch, loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage with Verilator over the functional tests |
 | `make formal` | SymbiYosys proofs at two channels and four entries |
-| `make formal-slow` | the probe read bound at a memory latency of 4 (outside CI) |
+| `make formal-slow` | the probe read and freeing bounds at a memory latency of 4 (outside CI) |
 | `make mutants` | `make mutants-equiv`, then the 31 one-line RTL faults of `scripts/mutants/mutants.tsv` against their tests (`ONLY=` picks faults by ID) |
 | `make mutants-equiv` | proofs that the waived mutants m18 (eqy) and m27 (SymbiYosys) equal the design |
 | `make model` | Murphi models of the build and probe protocols (outside CI, needs the rumur package) |
@@ -130,13 +130,19 @@ channels), each proof unbounded unless a depth is given:
 - router conservation and order
 - every probe read completing within 20 cycles for a memory latency of at
   most 2 (`make formal-slow`: 40 cycles for a latency of at most 4)
+- every probe entry freed within 724 cycles of its allocation, for a memory
+  latency of at most 2, a sink ready once in two cycles and chains of at
+  most two buckets, with the probe lists, slot credit and done tokens cut to
+  stated assumptions (`make formal-slow`: 764 cycles for a latency of at
+  most 4)
 - a drain or stop completing on one quiet snapshot of the idle terms
   (control), and no item held while the ingress, predicate, router, Bloom
   unit, collector or the channel outside its engines reports idle (the
   collector's done tokens to depth 10)
 
-The probe freeing bound (300 cycles at latency 2, 340 at latency 4) is derived
-from the proved bounds, as `formal/README.rst` states. `make -j2 formal` passed in 10 minutes on two cores shared with other jobs, the write queue proof being the longest task (570 s).
+The freeing bound task (`free`) took 84 s on its own target
+(`make formal-probe.probe.free`) beside one other proof with the machine
+loaded by other jobs, and its cover (`freecover`) 20 s. `make -j2 formal` passed in 10 minutes on two cores shared with other jobs, the write queue proof being the longest task (570 s). That run predates the two freeing tasks and was not repeated with them.
 
 Synthesis from `make synth` (default build, ASAP7 slow corner, 1739 ps,
 before placement, ideal clock): 2,261,429 cells, 549,844 flops and 160
@@ -222,10 +228,16 @@ deliberately faulty variant fails on its named property.
   kept as modules through synthesis, which was not tried.
 - The full-size synthesis needs about 13 GB of memory. Two at once on a
   24 GB machine were stopped for lack of memory.
-- The probe freeing bound is derived by counting, not proved as one
-  property. `make formal` proves the read bound at a memory latency of 2
-  only, and the proof at latency 4 is left to `make formal-slow`, which was
-  not rerun after the matched-flag change.
+- The probe freeing bound is proved as one property only for a sink ready
+  once in two cycles and chains of at most two buckets (724 cycles at a
+  memory latency of 2 in `make formal`, 764 at 4 in `make formal-slow`). It
+  assumes that the cut probe lists, slot credit and done tokens behave as
+  `formal/README.rst` states, and it is loose. The 300 cycles derived before
+  are not proved, as their count of two cycles per walk step takes a record
+  of a filter-absent probe as a walk step. `make formal` proves the read
+  bound at a memory latency of 2 only, and the proofs at latency 4 are left
+  to `make formal-slow`, whose read bound passed again after the matched-flag
+  change (1,053 s with `make formal-probe.probe.bound4` on a loaded machine).
 - The write queue `prove` task of `make formal` takes about 5.5 minutes on
   a core of its own, and ran past 15 minutes beside the simulation
   regression of `.ci/run`, so `make formal` allows 3,600 s per task. It
