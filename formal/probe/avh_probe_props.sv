@@ -839,6 +839,10 @@ module avh_probe_props
       p_freed_in_time :
       assert property (@(posedge clk) !rst_n || (32'(life_q) <= FreeBound));
 
+      // A landed entry can wait WalkGap - 1 cycles with phi held, so the gap is tight
+      c_long_gap :
+      cover property (@(posedge clk) rst_n && watch_landed && (32'(stall) == WalkGap - 1));
+
       c_freed_after_hop :
       cover property (@(posedge clk) rst_n && hopped_q && release_valid && (chain_entry == watch));
     end

@@ -68,7 +68,7 @@ walk: chformal -remove c:*p_read_in_time
 freeing: chformal -assert2assume c:* c:*g_free* %d
 freeing: chformal -remove c:*p_walk_moves
 freecover: chformal -assert2assume c:*
-freecover: chformal -remove -cover c:* c:*c_freed_after_hop %d
+freecover: chformal -remove -cover c:* c:*g_free* %d
 
 [files]
 ../../rtl/avh_pkg.sv
