@@ -142,7 +142,7 @@ channels), each proof unbounded unless a depth is given:
 
 The freeing bound task (`free`) took 84 s on its own target
 (`make formal-probe.probe.free`) beside one other proof with the machine
-loaded by other jobs, and its cover (`freecover`) 20 s. `make -j2 formal` passed in 10 minutes on two cores shared with other jobs, the write queue proof being the longest task (570 s). That run predates the two freeing tasks and was not repeated with them.
+loaded by other jobs, and its covers (`freecover`) 28 s. `make -j2 formal` passed in 10 minutes on two cores shared with other jobs, the write queue proof being the longest task (570 s). That run predates the two freeing tasks and was not repeated with them.
 
 Synthesis from `make synth` (default build, ASAP7 slow corner, 1739 ps,
 before placement, ideal clock): 2,261,429 cells, 549,844 flops and 160
@@ -234,10 +234,12 @@ deliberately faulty variant fails on its named property.
   assumes that the cut probe lists, slot credit and done tokens behave as
   `formal/README.rst` states, and it is loose. The 300 cycles derived before
   are not proved, as their count of two cycles per walk step takes a record
-  of a filter-absent probe as a walk step. `make formal` proves the read
-  bound at a memory latency of 2 only, and the proofs at latency 4 are left
-  to `make formal-slow`, whose read bound passed again after the matched-flag
-  change (1,053 s with `make formal-probe.probe.bound4` on a loaded machine).
+  of a filter-absent probe as a walk step. In an anti join the walk ahead of
+  a landed entry can take no step for 4 cycles in a row (`freecover`).
+  `make formal` proves the read bound at a memory latency of 2 only, and the
+  proofs at latency 4 are left to `make formal-slow`, whose read bound passed
+  again after the matched-flag change (1,053 s with
+  `make formal-probe.probe.bound4` on a loaded machine).
 - The write queue `prove` task of `make formal` takes about 5.5 minutes on
   a core of its own, and ran past 15 minutes beside the simulation
   regression of `.ci/run`, so `make formal` allows 3,600 s per task. It
