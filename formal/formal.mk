@@ -33,6 +33,11 @@ FORMAL_RUNS += \
   probe.probe.free \
   probe.probe.freecover
 
+# Idle terms of the build and probe engines, each counted from its handshakes
+FORMAL_RUNS += \
+  drain.build_engine.prove \
+  drain.build_engine.cover
+
 # The read bound at the latency of 4 needs a 42-step induction, too long for
 # CI on a loaded machine, so it runs on its own with a longer time-out
 FORMAL_SLOW_RUNS := \
