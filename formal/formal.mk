@@ -36,7 +36,9 @@ FORMAL_RUNS += \
 # Idle terms of the build and probe engines, each counted from its handshakes
 FORMAL_RUNS += \
   drain.build_engine.prove \
-  drain.build_engine.cover
+  drain.build_engine.cover \
+  drain.probe_engine.prove \
+  drain.probe_engine.cover
 
 # The read bound at the latency of 4 needs a 42-step induction, too long for
 # CI on a loaded machine, so it runs on its own with a longer time-out

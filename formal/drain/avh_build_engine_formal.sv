@@ -61,45 +61,45 @@ module avh_build_engine_formal
     output logic                     stop_held,
 
     // Pending tuples and apply unit
-    output logic [   UsedW-1:0] pend_used,
-    output logic [ Entries-1:0] pend_nonempty,
-    output logic                slot_avail,
-    output logic                apply_busy,
-    output logic [    EntW-1:0] apply_entry,
-    output logic [ Entries-1:0] apply_entry_hot,
-    output logic [ Entries-1:0] apply_pick,
-    output logic [         2:0] apply_state,
-    output logic                apply_tuple,
-    output logic                apply_hold,
-    output logic                wr_push,
+    output logic [  UsedW-1:0] pend_used,
+    output logic [Entries-1:0] pend_nonempty,
+    output logic               slot_avail,
+    output logic               apply_busy,
+    output logic [   EntW-1:0] apply_entry,
+    output logic [Entries-1:0] apply_entry_hot,
+    output logic [Entries-1:0] apply_pick,
+    output logic [        2:0] apply_state,
+    output logic               apply_tuple,
+    output logic               apply_hold,
+    output logic               wr_push,
 
     // Write queue
-    output logic [ Entries-1:0]           wr_busy,
-    output logic                          wr_empty,
-    output logic [QueueCountW-1:0]        awq_count,
-    output logic [  QueuePtrW-1:0]        awq_rd_ptr,
-    output logic [  QueuePtrW-1:0]        awq_wr_ptr,
-    output logic                          awq_full,
-    output logic                          awq_empty,
-    output logic [ QueueDepth-1:0][EntW-1:0] awq_id,
-    output logic [WQueueCountW-1:0]       wq_count,
-    output logic                          wq_full,
-    output logic                          wq_empty,
-    output logic                          w_second,
-    output logic                          b_held,
-    output logic [    EntW-1:0]           b_held_id,
+    output logic [     Entries-1:0]           wr_busy,
+    output logic                              wr_empty,
+    output logic [ QueueCountW-1:0]           awq_count,
+    output logic [   QueuePtrW-1:0]           awq_rd_ptr,
+    output logic [   QueuePtrW-1:0]           awq_wr_ptr,
+    output logic                              awq_full,
+    output logic                              awq_empty,
+    output logic [  QueueDepth-1:0][EntW-1:0] awq_id,
+    output logic [WQueueCountW-1:0]           wq_count,
+    output logic                              wq_full,
+    output logic                              wq_empty,
+    output logic                              w_second,
+    output logic                              b_held,
+    output logic [        EntW-1:0]           b_held_id,
 
     // Done tokens
-    output logic                                      batch_take,
-    output logic                                      batch_mark,
-    output logic [       TagW-1:0]                    batch_tag,
-    output logic [    NumTags-1:0]                    batch_end,
-    output logic [TokenCountW-1:0]                    token_count,
-    output logic                                      token_rd_ptr,
-    output logic                                      token_wr_ptr,
-    output logic                                      token_full,
-    output logic                                      token_empty,
-    output logic [ TokenDepth-1:0][TagW-1:0]          token_tag
+    output logic                             batch_take,
+    output logic                             batch_mark,
+    output logic [       TagW-1:0]           batch_tag,
+    output logic [    NumTags-1:0]           batch_end,
+    output logic [TokenCountW-1:0]           token_count,
+    output logic                             token_rd_ptr,
+    output logic                             token_wr_ptr,
+    output logic                             token_full,
+    output logic                             token_empty,
+    output logic [ TokenDepth-1:0][TagW-1:0] token_tag
 );
 
   avh_bram_req_t                bram_req        [BucketBeats];
@@ -138,29 +138,29 @@ module avh_build_engine_formal
   );
 
   // ENTRY TABLE AND READS
-  assign ent_valid    = u_build.ent_valid_q;
-  assign ent_sent     = u_build.ent_sent_q;
-  assign ent_done     = u_build.ent_done_q;
-  assign r_held       = u_build.r_fire_q;
-  assign r_held_entry = u_build.r_entry_q;
-  assign r_held_last  = u_build.r_last_q;
-  assign pick_valid   = u_build.u_entry_pick.cand_valid_q[0];
-  assign pick_entry   = u_build.u_entry_pick.cand_low_q[0];
-  assign pick_hot     = u_build.u_entry_pick.cand_hot_q[0];
-  assign arq_count    = u_build.u_ar_queue.count_q;
-  assign arq_rd_ptr   = u_build.u_ar_queue.rd_ptr_q;
-  assign arq_wr_ptr   = u_build.u_ar_queue.wr_ptr_q;
-  assign arq_full     = u_build.u_ar_queue.full_q;
-  assign arq_empty    = u_build.u_ar_queue.empty_q;
+  assign ent_valid       = u_build.ent_valid_q;
+  assign ent_sent        = u_build.ent_sent_q;
+  assign ent_done        = u_build.ent_done_q;
+  assign r_held          = u_build.r_fire_q;
+  assign r_held_entry    = u_build.r_entry_q;
+  assign r_held_last     = u_build.r_last_q;
+  assign pick_valid      = u_build.u_entry_pick.cand_valid_q[0];
+  assign pick_entry      = u_build.u_entry_pick.cand_low_q[0];
+  assign pick_hot        = u_build.u_entry_pick.cand_hot_q[0];
+  assign arq_count       = u_build.u_ar_queue.count_q;
+  assign arq_rd_ptr      = u_build.u_ar_queue.rd_ptr_q;
+  assign arq_wr_ptr      = u_build.u_ar_queue.wr_ptr_q;
+  assign arq_full        = u_build.u_ar_queue.full_q;
+  assign arq_empty       = u_build.u_ar_queue.empty_q;
 
   // COMPARE AND ACT
-  assign cmp_valid    = u_build.cmp_valid_q;
-  assign cmp_entry    = u_build.cmp_entry_q;
-  assign act_valid    = u_build.act_valid_q;
-  assign act_entry    = u_build.act_entry_q;
-  assign act_hit      = u_build.act_hit_q;
-  assign act_miss     = u_build.act_miss_q;
-  assign stop_held    = u_build.stop_q;
+  assign cmp_valid       = u_build.cmp_valid_q;
+  assign cmp_entry       = u_build.cmp_entry_q;
+  assign act_valid       = u_build.act_valid_q;
+  assign act_entry       = u_build.act_entry_q;
+  assign act_hit         = u_build.act_hit_q;
+  assign act_miss        = u_build.act_miss_q;
+  assign stop_held       = u_build.stop_q;
 
   // PENDING AND APPLY
   assign pend_used       = u_build.pend_used;
@@ -176,30 +176,30 @@ module avh_build_engine_formal
   assign wr_push         = u_build.wr_push;
 
   // WRITES
-  assign wr_busy    = u_build.wr_busy;
-  assign wr_empty   = u_build.wr_empty;
-  assign awq_count  = u_build.u_writes.u_aw_queue.count_q;
-  assign awq_rd_ptr = u_build.u_writes.u_aw_queue.rd_ptr_q;
-  assign awq_wr_ptr = u_build.u_writes.u_aw_queue.wr_ptr_q;
-  assign awq_full   = u_build.u_writes.u_aw_queue.full_q;
-  assign awq_empty  = u_build.u_writes.u_aw_queue.empty_q;
-  assign wq_count   = u_build.u_writes.u_w_queue.count_q;
-  assign wq_full    = u_build.u_writes.u_w_queue.full_q;
-  assign wq_empty   = u_build.u_writes.u_w_queue.empty_q;
-  assign w_second   = u_build.u_writes.w_beat_q;
-  assign b_held     = u_build.u_writes.b_valid_q;
-  assign b_held_id  = u_build.u_writes.b_entry;
+  assign wr_busy         = u_build.wr_busy;
+  assign wr_empty        = u_build.wr_empty;
+  assign awq_count       = u_build.u_writes.u_aw_queue.count_q;
+  assign awq_rd_ptr      = u_build.u_writes.u_aw_queue.rd_ptr_q;
+  assign awq_wr_ptr      = u_build.u_writes.u_aw_queue.wr_ptr_q;
+  assign awq_full        = u_build.u_writes.u_aw_queue.full_q;
+  assign awq_empty       = u_build.u_writes.u_aw_queue.empty_q;
+  assign wq_count        = u_build.u_writes.u_w_queue.count_q;
+  assign wq_full         = u_build.u_writes.u_w_queue.full_q;
+  assign wq_empty        = u_build.u_writes.u_w_queue.empty_q;
+  assign w_second        = u_build.u_writes.w_beat_q;
+  assign b_held          = u_build.u_writes.b_valid_q;
+  assign b_held_id       = u_build.u_writes.b_entry;
 
   // DONE TOKENS
-  assign batch_take   = u_build.u_batch.take_q;
-  assign batch_mark   = u_build.u_batch.mark_end_q;
-  assign batch_tag    = u_build.u_batch.take_tag_q;
-  assign batch_end    = u_build.u_batch.end_q;
-  assign token_count  = u_build.u_batch.u_token_queue.count_q;
-  assign token_rd_ptr = u_build.u_batch.u_token_queue.rd_ptr_q;
-  assign token_wr_ptr = u_build.u_batch.u_token_queue.wr_ptr_q;
-  assign token_full   = u_build.u_batch.u_token_queue.full_q;
-  assign token_empty  = u_build.u_batch.u_token_queue.empty_q;
+  assign batch_take      = u_build.u_batch.take_q;
+  assign batch_mark      = u_build.u_batch.mark_end_q;
+  assign batch_tag       = u_build.u_batch.take_tag_q;
+  assign batch_end       = u_build.u_batch.end_q;
+  assign token_count     = u_build.u_batch.u_token_queue.count_q;
+  assign token_rd_ptr    = u_build.u_batch.u_token_queue.rd_ptr_q;
+  assign token_wr_ptr    = u_build.u_batch.u_token_queue.wr_ptr_q;
+  assign token_full      = u_build.u_batch.u_token_queue.full_q;
+  assign token_empty     = u_build.u_batch.u_token_queue.empty_q;
 
   for (genvar k = 0; k < QueueDepth; k++) begin : g_queue
     assign arq_id[k] = u_build.u_ar_queue.mem_q[k].id;

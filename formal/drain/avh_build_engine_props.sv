@@ -60,73 +60,73 @@ module avh_build_engine_props
   assume property (@(posedge clk) init_q || (chan_cfg == $past(chan_cfg)));
 
   // ENGINE
-  avh_axi_req_t                                   axi_req;
-  avh_axi_rsp_t                                   axi_rsp;
-  logic                                           in_ready;
-  logic                                           res_valid;
-  avh_result_t                                    res_data;
-  logic                                           idle;
-  avh_events_t                                    events;
-  avh_err_t                                       err;
-  logic         [ BucketBeats-1:0]                bram_en;
-  logic         [ BucketBeats-1:0]                bram_we;
-  logic         [     Entries-1:0]                ent_valid;
-  logic         [     Entries-1:0]                ent_sent;
-  logic         [     Entries-1:0]                ent_done;
-  logic                                           r_held;
-  logic         [        EntW-1:0]                r_held_entry;
-  logic                                           r_held_last;
-  logic                                           pick_valid;
-  logic         [        EntW-1:0]                pick_entry;
-  logic         [     Entries-1:0]                pick_hot;
-  logic         [ QueueCountW-1:0]                arq_count;
-  logic         [   QueuePtrW-1:0]                arq_rd_ptr;
-  logic         [   QueuePtrW-1:0]                arq_wr_ptr;
-  logic                                           arq_full;
-  logic                                           arq_empty;
-  logic         [  QueueDepth-1:0][    EntW-1:0] arq_id;
-  logic                                           cmp_valid;
-  avh_entry_t                                     cmp_entry;
-  logic                                           act_valid;
-  avh_entry_t                                     act_entry;
-  logic         [     Entries-1:0]                act_hit;
-  logic                                           act_miss;
-  logic                                           stop_held;
-  logic         [       UsedW-1:0]                pend_used;
-  logic         [     Entries-1:0]                pend_nonempty;
-  logic                                           slot_avail;
-  logic                                           apply_busy;
-  logic         [        EntW-1:0]                apply_entry;
-  logic         [     Entries-1:0]                apply_entry_hot;
-  logic         [     Entries-1:0]                apply_pick;
-  logic         [             2:0]                apply_state;
-  logic                                           apply_tuple;
-  logic                                           apply_hold;
-  logic                                           wr_push;
-  logic         [     Entries-1:0]                wr_busy;
-  logic                                           wr_empty;
-  logic         [ QueueCountW-1:0]                awq_count;
-  logic         [   QueuePtrW-1:0]                awq_rd_ptr;
-  logic         [   QueuePtrW-1:0]                awq_wr_ptr;
-  logic                                           awq_full;
-  logic                                           awq_empty;
-  logic         [  QueueDepth-1:0][    EntW-1:0] awq_id;
-  logic         [WQueueCountW-1:0]                wq_count;
-  logic                                           wq_full;
-  logic                                           wq_empty;
-  logic                                           w_second;
-  logic                                           b_held;
-  logic         [        EntW-1:0]                b_held_id;
-  logic                                           batch_take;
-  logic                                           batch_mark;
-  logic         [        TagW-1:0]                batch_tag;
-  logic         [     NumTags-1:0]                batch_end;
-  logic         [ TokenCountW-1:0]                token_count;
-  logic                                           token_rd_ptr;
-  logic                                           token_wr_ptr;
-  logic                                           token_full;
-  logic                                           token_empty;
-  logic         [  TokenDepth-1:0][    TagW-1:0] token_tag;
+  avh_axi_req_t                              axi_req;
+  avh_axi_rsp_t                              axi_rsp;
+  logic                                      in_ready;
+  logic                                      res_valid;
+  avh_result_t                               res_data;
+  logic                                      idle;
+  avh_events_t                               events;
+  avh_err_t                                  err;
+  logic         [ BucketBeats-1:0]           bram_en;
+  logic         [ BucketBeats-1:0]           bram_we;
+  logic         [     Entries-1:0]           ent_valid;
+  logic         [     Entries-1:0]           ent_sent;
+  logic         [     Entries-1:0]           ent_done;
+  logic                                      r_held;
+  logic         [        EntW-1:0]           r_held_entry;
+  logic                                      r_held_last;
+  logic                                      pick_valid;
+  logic         [        EntW-1:0]           pick_entry;
+  logic         [     Entries-1:0]           pick_hot;
+  logic         [ QueueCountW-1:0]           arq_count;
+  logic         [   QueuePtrW-1:0]           arq_rd_ptr;
+  logic         [   QueuePtrW-1:0]           arq_wr_ptr;
+  logic                                      arq_full;
+  logic                                      arq_empty;
+  logic         [  QueueDepth-1:0][EntW-1:0] arq_id;
+  logic                                      cmp_valid;
+  avh_entry_t                                cmp_entry;
+  logic                                      act_valid;
+  avh_entry_t                                act_entry;
+  logic         [     Entries-1:0]           act_hit;
+  logic                                      act_miss;
+  logic                                      stop_held;
+  logic         [       UsedW-1:0]           pend_used;
+  logic         [     Entries-1:0]           pend_nonempty;
+  logic                                      slot_avail;
+  logic                                      apply_busy;
+  logic         [        EntW-1:0]           apply_entry;
+  logic         [     Entries-1:0]           apply_entry_hot;
+  logic         [     Entries-1:0]           apply_pick;
+  logic         [             2:0]           apply_state;
+  logic                                      apply_tuple;
+  logic                                      apply_hold;
+  logic                                      wr_push;
+  logic         [     Entries-1:0]           wr_busy;
+  logic                                      wr_empty;
+  logic         [ QueueCountW-1:0]           awq_count;
+  logic         [   QueuePtrW-1:0]           awq_rd_ptr;
+  logic         [   QueuePtrW-1:0]           awq_wr_ptr;
+  logic                                      awq_full;
+  logic                                      awq_empty;
+  logic         [  QueueDepth-1:0][EntW-1:0] awq_id;
+  logic         [WQueueCountW-1:0]           wq_count;
+  logic                                      wq_full;
+  logic                                      wq_empty;
+  logic                                      w_second;
+  logic                                      b_held;
+  logic         [        EntW-1:0]           b_held_id;
+  logic                                      batch_take;
+  logic                                      batch_mark;
+  logic         [        TagW-1:0]           batch_tag;
+  logic         [     NumTags-1:0]           batch_end;
+  logic         [ TokenCountW-1:0]           token_count;
+  logic                                      token_rd_ptr;
+  logic                                      token_wr_ptr;
+  logic                                      token_full;
+  logic                                      token_empty;
+  logic         [  TokenDepth-1:0][TagW-1:0] token_tag;
 
   always_comb begin
     axi_rsp          = '0;
@@ -227,8 +227,13 @@ module avh_build_engine_props
   // CONTROL: a phase starts, the owner changes and a stop ends only while the
   // engine is idle, and the channel holds the input while it stops
   assume property (@(posedge clk) !rst_n || !phase_start || idle);
-  assume property (@(posedge clk)
-    init_q || !$past(rst_n) || (active == $past(active)) || $past(idle));
+  assume property (@(posedge clk) init_q || !$past(
+      rst_n
+  ) || (active == $past(
+      active
+  )) || $past(
+      idle
+  ));
   assume property (@(posedge clk) init_q || !$past(rst_n) || stop || !$past(stop) || $past(idle));
   assume property (@(posedge clk) !stop || !in_valid);
 
@@ -254,9 +259,9 @@ module avh_build_engine_props
   logic [      EntW-1:0] aw_entry;
   logic [      EntW-1:0] r_entry;
   logic [      EntW-1:0] b_entry;
-  logic [ReadCountW-1:0] rd_port_q  [Entries];
+  logic [ReadCountW-1:0] rd_port_q                                               [Entries];
   logic [   Entries-1:0] rd_mid_q;  // first beat of the read taken
-  logic [     PortW-1:0] wr_port_q  [Entries];
+  logic [     PortW-1:0] wr_port_q                                               [Entries];
   logic [     PortW-1:0] w_port_q;  // write data taken, B not yet
   logic [     PortW-1:0] pushed_q;  // writes taken by the write queue, B not yet
 
@@ -316,13 +321,26 @@ module avh_build_engine_props
   assume property (@(posedge clk)
     !b_valid || ((32'(b_id) < Entries) && (wr_port_q[b_entry] != '0) && (w_port_q != '0)));
   assume property (@(posedge clk) !aw_ready || (writes_out < SumW'(MaxEntries)));
-  assume property (@(posedge clk)
-    init_q || !rst_n || !$past(rst_n) || !$past(r_valid && !axi_req.r_ready) ||
-      (r_valid && (r_id == $past(r_id)) && (r_last == $past(r_last)) &&
-        (r_resp == $past(r_resp))));
-  assume property (@(posedge clk)
-    init_q || !rst_n || !$past(rst_n) || !$past(b_valid && !axi_req.b_ready) ||
-      (b_valid && (b_id == $past(b_id)) && (b_resp == $past(b_resp))));
+  assume property (@(posedge clk) init_q || !rst_n || !$past(
+      rst_n
+  ) || !$past(
+      r_valid && !axi_req.r_ready
+  ) || (r_valid && (r_id == $past(
+      r_id
+  )) && (r_last == $past(
+      r_last
+  )) && (r_resp == $past(
+      r_resp
+  ))));
+  assume property (@(posedge clk) init_q || !rst_n || !$past(
+      rst_n
+  ) || !$past(
+      b_valid && !axi_req.b_ready
+  ) || (b_valid && (b_id == $past(
+      b_id
+  )) && (b_resp == $past(
+      b_resp
+  ))));
 
   // WRITE QUEUE CONTRACT, proved by the write queue harness: an ID is busy
   // exactly while one of its writes is queued, outstanding or has its B held,
@@ -385,6 +403,20 @@ module avh_build_engine_props
   end
 
   // PROPERTIES
+  // Idle without an input taken stays idle, so no stage outside the term can
+  // raise an output, a request or a count later.
+  logic quiet_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= 1'b0;
+    end else begin
+      quiet_q <= idle && !(in_fire);
+    end
+  end
+
+  p_idle_stays :
+  assert property (@(posedge clk) !rst_n || !quiet_q || idle);
   p_idle_nothing_held :
   assert property (@(posedge clk)
     !rst_n || !idle || ((tuples_q == '0) && (owed_q == '0) && (reads_out == '0) &&
@@ -485,8 +517,7 @@ module avh_build_engine_props
 
   for (genvar t = 0; t < NumTags; t++) begin : g_tag
     h_owed :
-    assert property (@(posedge clk)
-      !rst_n || stop_last_q || (places[t] == PlaceW'(owed_q[t])));
+    assert property (@(posedge clk) !rst_n || stop_last_q || (places[t] == PlaceW'(owed_q[t])));
   end
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry

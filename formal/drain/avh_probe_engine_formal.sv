@@ -1,0 +1,304 @@
+// Probe engine at the formal configuration, with the stages behind its idle term brought out.
+module avh_probe_engine_formal
+  import avh_pkg::*;
+#(
+    localparam int unsigned Entries = AvhCfgFormal.entries,
+    localparam int unsigned EntW = $clog2(Entries),
+    localparam int unsigned Slots = AvhCfgFormal.slots,
+    localparam int unsigned SlotIdW = $clog2(Slots),
+    localparam int unsigned CreditW = $clog2(Slots + 1)
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          active,
+    input  logic                                          phase_start,
+    input  logic                                          stop,
+    input  avh_join_e                                     join_type,
+    input  logic          [     EpochW-1:0]               epoch,
+    input  avh_chan_cfg_t                                 chan_cfg,
+    input  logic                                          in_valid,
+    input  avh_entry_t                                    in_entry,
+    output logic                                          in_ready,
+    output avh_axi_req_t                                  axi_req,
+    input  avh_axi_rsp_t                                  axi_rsp,
+    input  logic          [BucketBeats-1:0][AxiDataW-1:0] bram_rdata,
+    output logic                                          res_valid,
+    output avh_result_t                                   res_data,
+    input  logic                                          res_ready,
+    output logic                                          idle,
+    output avh_events_t                                   events,
+    output avh_err_t                                      err,
+    output logic          [BucketBeats-1:0]               bram_en,
+    output logic          [BucketBeats-1:0]               bram_we,
+
+    // Entry table
+    output logic [Entries-1:0]             ent_free,
+    output logic [Entries-1:0]             ent_open,
+    output logic [Entries-1:0]             ent_ar_pend,
+    output logic [Entries-1:0]             ent_rd_out,
+    output logic [Entries-1:0][IndexW-1:0] ent_tag,
+    output logic                           alloc_valid,
+    output logic [   EntW-1:0]             alloc_entry,
+    output logic                           release_valid,
+    output logic                           hop_valid,
+    output logic [   EntW-1:0]             chain_entry,
+    output logic                           drop,
+    output logic                           halted,
+    output logic [Entries-1:0]             ent_rd_err,
+
+    // Lookup stages and entry credits
+    output logic                     s1_valid,
+    output avh_entry_t               s1_entry,
+    output logic                     s2_valid,
+    output logic                     s2_normal,
+    output logic                     s2_absent,
+    output logic                     s2_end,
+    output logic       [   TagW-1:0] s2_tag,
+    output logic       [ IndexW-1:0] s2_index,
+    output logic       [Entries-1:0] s2_hit,
+    output logic                     s2_bypass,
+    output logic                     last_alloc,
+    output logic       [   EntW-1:0] last_alloc_entry,
+    output logic       [     EntW:0] credit,
+    output logic                     cand_valid,
+    output logic       [   EntW-1:0] cand,
+    output logic       [Entries-1:0] cand_hot,
+    output logic                     alloc_held,
+    output logic       [   EntW-1:0] alloc_held_entry,
+
+    // Read address queues, new entries and hops
+    output logic [     EntW:0]           new_count,
+    output logic [   EntW-1:0]           new_rd_ptr,
+    output logic [   EntW-1:0]           new_wr_ptr,
+    output logic                         new_full,
+    output logic                         new_empty,
+    output logic [Entries-1:0][EntW-1:0] new_id,
+    output logic [     EntW:0]           hop_count,
+    output logic [   EntW-1:0]           hop_rd_ptr,
+    output logic [   EntW-1:0]           hop_wr_ptr,
+    output logic                         hop_full,
+    output logic                         hop_empty,
+    output logic [Entries-1:0][EntW-1:0] hop_id,
+
+    // Read beat held for its bookkeeping
+    output logic            r_held,
+    output logic [EntW-1:0] r_held_entry,
+    output logic            r_held_last,
+
+    // Read address register
+    output logic            ar_held,
+    output logic [EntW-1:0] ar_held_entry,
+
+    // Landed buckets and the walk
+    output logic [     EntW:0]           land_count,
+    output logic [   EntW-1:0]           land_rd_ptr,
+    output logic [   EntW-1:0]           land_wr_ptr,
+    output logic                         land_full,
+    output logic                         land_empty,
+    output logic [Entries-1:0][EntW-1:0] land_id,
+    output logic                         d_valid,
+    output logic [   EntW-1:0]           d_entry,
+    output logic                         d_first,
+    output logic                         c_valid,
+    output logic [   EntW-1:0]           c_entry,
+    output logic                         c_last,
+    output logic                         e_valid,
+    output logic                         chain_valid,
+    output logic                         chain_err,
+    output logic                         walk_moved,
+    output logic [        1:0]           out_count,
+    output logic                         out_full,
+    output logic                         out_empty,
+    output logic                         out_rd_ptr,
+    output logic                         out_wr_ptr,
+    output logic [        1:0]           out_token,
+    output logic [        1:0][TagW-1:0] out_tag,
+    output logic                         out_push,
+
+    // Probe buffer slots and credits
+    output logic [  Slots-1:0] buf_free,
+    output logic [CreditW-1:0] buf_credit,
+    output logic               slot_cand_valid,
+    output logic [SlotIdW-1:0] slot_cand,
+    output logic [  Slots-1:0] slot_cand_hot,
+
+    // Handshakes inside the engine
+    output logic               in_take,
+    output logic               s2_commit,
+    output logic               emit_done,
+    output logic               emit_release,
+    output logic [SlotIdW-1:0] emit_slot,
+    output logic               grant_token,
+
+    // Batch accounting
+    output logic               batch_probe,
+    output logic               batch_done,
+    output logic               batch_mark,
+    output logic [   TagW-1:0] batch_tag,
+    output logic [NumTags-1:0] batch_end,
+
+    // Hop count pipeline of the entry table, per entry and stage
+    output logic [Entries-1:0] hop_first,
+    output logic [Entries-1:0] hop_second,
+    output logic [Entries-1:0] hop_third,
+    output logic [Entries-1:0] hop_fourth
+);
+
+  avh_bram_req_t                bram_req        [BucketBeats];
+  logic          [AxiDataW-1:0] bram_rdata_array[BucketBeats];
+
+  for (genvar h = 0; h < BucketBeats; h++) begin : g_beat
+    assign bram_rdata_array[h] = bram_rdata[h];
+  end
+
+  avh_probe_engine #(
+      .Cfg(AvhCfgFormal)
+  ) u_probe (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .active     (active),
+      .phase_start(phase_start),
+      .stop       (stop),
+      .join_type  (join_type),
+      .epoch      (epoch),
+      .chan_cfg   (chan_cfg),
+      .in_valid   (in_valid),
+      .in_entry   (in_entry),
+      .in_ready   (in_ready),
+      .axi_req    (axi_req),
+      .axi_rsp    (axi_rsp),
+      .bram_req   (bram_req),
+      .bram_rdata (bram_rdata_array),
+      .res_valid  (res_valid),
+      .res_data   (res_data),
+      .res_ready  (res_ready),
+      .idle       (idle),
+      .events     (events),
+      .err        (err)
+  );
+
+  for (genvar h = 0; h < BucketBeats; h++) begin : g_bram
+    assign bram_en[h] = bram_req[h].en;
+    assign bram_we[h] = bram_req[h].we;
+  end
+
+  assign ent_free         = u_probe.u_table.free_q;
+  assign ent_open         = u_probe.u_table.open_q;
+  assign ent_ar_pend      = u_probe.u_table.ar_pend_q;
+  assign ent_rd_out       = u_probe.u_table.rd_out_q;
+  assign alloc_valid      = u_probe.s2_alloc;
+  assign alloc_entry      = u_probe.alloc_entry;
+  assign release_valid    = u_probe.release_valid;
+  assign hop_valid        = u_probe.hop_valid;
+  assign chain_entry      = u_probe.chain_entry;
+  assign drop             = u_probe.drop;
+  assign halted           = u_probe.halted_q;
+  assign ent_rd_err       = u_probe.u_table.rd_err_q;
+
+  assign s1_valid         = u_probe.s1_valid_q;
+  assign s1_entry         = u_probe.s1_q;
+  assign s2_valid         = u_probe.s2_valid_q;
+  assign s2_normal        = u_probe.s2_normal_q;
+  assign s2_absent        = u_probe.s2_absent_q;
+  assign s2_end           = u_probe.s2_end_q;
+  assign s2_tag           = u_probe.s2_tag_q;
+  assign s2_index         = u_probe.s2_index_q;
+  assign s2_hit           = u_probe.s2_hit_q;
+  assign s2_bypass        = u_probe.s2_bypass_q;
+  assign last_alloc       = u_probe.last_alloc_q;
+  assign last_alloc_entry = u_probe.last_alloc_entry_q;
+  assign credit           = u_probe.u_table.credit_q;
+  assign cand_valid       = u_probe.u_table.u_entry_pick.cand_valid_q[0];
+  assign cand             = u_probe.u_table.u_entry_pick.cand_low_q[0];
+  assign cand_hot         = u_probe.u_table.u_entry_pick.cand_hot_q[0];
+  assign alloc_held       = u_probe.u_table.alloc_q;
+  assign alloc_held_entry = u_probe.u_table.alloc_entry_q;
+
+  assign new_count        = u_probe.u_table.u_alloc_ar.count_q;
+  assign new_rd_ptr       = u_probe.u_table.u_alloc_ar.rd_ptr_q;
+  assign new_wr_ptr       = u_probe.u_table.u_alloc_ar.wr_ptr_q;
+  assign new_full         = u_probe.u_table.u_alloc_ar.full_q;
+  assign new_empty        = u_probe.u_table.u_alloc_ar.empty_q;
+  assign hop_count        = u_probe.u_table.u_hop_ar.count_q;
+  assign hop_rd_ptr       = u_probe.u_table.u_hop_ar.rd_ptr_q;
+  assign hop_wr_ptr       = u_probe.u_table.u_hop_ar.wr_ptr_q;
+  assign hop_full         = u_probe.u_table.u_hop_ar.full_q;
+  assign hop_empty        = u_probe.u_table.u_hop_ar.empty_q;
+
+  assign r_held           = u_probe.u_table.r_take_q;
+  assign r_held_entry     = u_probe.u_table.r_entry_q;
+  assign r_held_last      = u_probe.u_table.r_last_q;
+
+  assign ar_held          = u_probe.u_table.ar_valid_q;
+  assign ar_held_entry    = u_probe.u_table.ar_entry_q;
+
+  assign land_count       = u_probe.u_table.u_land_queue.count_q;
+  assign land_rd_ptr      = u_probe.u_table.u_land_queue.rd_ptr_q;
+  assign land_wr_ptr      = u_probe.u_table.u_land_queue.wr_ptr_q;
+  assign land_full        = u_probe.u_table.u_land_queue.full_q;
+  assign land_empty       = u_probe.u_table.u_land_queue.empty_q;
+  assign d_valid          = u_probe.u_walk.d_valid_q;
+  assign d_entry          = u_probe.u_walk.d_entry_q;
+  assign d_first          = u_probe.u_walk.d_first_q;
+  assign c_valid          = u_probe.u_walk.c_valid_q;
+  assign c_entry          = u_probe.u_walk.c_entry_q;
+  assign c_last           = u_probe.u_walk.c_last_q;
+  assign e_valid          = u_probe.u_walk.e_valid_q;
+  assign chain_valid      = u_probe.u_walk.chain_valid_q;
+  assign chain_err        = u_probe.chain_err;
+
+  assign out_count        = u_probe.u_out_queue.count_q;
+  assign out_full         = u_probe.u_out_queue.full_q;
+  assign out_empty        = u_probe.u_out_queue.empty_q;
+
+  assign out_rd_ptr       = u_probe.u_out_queue.rd_ptr_q;
+  assign out_wr_ptr       = u_probe.u_out_queue.wr_ptr_q;
+  assign out_push         = u_probe.out_valid;
+
+  assign buf_free         = u_probe.u_buffer.free_q;
+  assign buf_credit       = u_probe.u_buffer.credit_q;
+  assign slot_cand_valid  = u_probe.u_buffer.u_slot_pick.cand_valid_q[0];
+  assign slot_cand        = u_probe.u_buffer.u_slot_pick.cand_low_q[0];
+  assign slot_cand_hot    = u_probe.u_buffer.u_slot_pick.cand_hot_q[0];
+
+  assign in_take          = u_probe.in_take;
+  assign s2_commit        = u_probe.s2_commit;
+  assign emit_done        = u_probe.emit_done;
+  assign emit_release     = u_probe.emit_release;
+  assign emit_slot        = u_probe.emit_slot;
+  assign grant_token      = u_probe.grant_token;
+
+  assign batch_probe      = u_probe.u_batches.probe_q;
+  assign batch_done       = u_probe.u_batches.done_q;
+  assign batch_mark       = u_probe.u_batches.end_in_q;
+  assign batch_tag        = u_probe.u_batches.in_tag_q;
+  assign batch_end        = u_probe.u_batches.end_q;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_hop_count
+    assign hop_first[e] = u_probe.u_table.low_step_q[e] ||
+        (u_probe.u_table.hop_step_q && (u_probe.u_table.hop_entry_q == EntW'(e)));
+    assign hop_second[e] = u_probe.u_table.high_step_q[e] ||
+        (u_probe.u_table.high_any_q && (u_probe.u_table.high_entry_q == EntW'(e)));
+    assign hop_third[e] = u_probe.u_table.check_q && (u_probe.u_table.check_entry_q == EntW'(e));
+    assign hop_fourth[e] = u_probe.u_table.reach_valid_q &&
+        (u_probe.u_table.reach_entry_q == EntW'(e));
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_out
+    assign out_token[k] = u_probe.u_out_queue.mem_q[k].token;
+    assign out_tag[k]   = u_probe.u_out_queue.mem_q[k].tag;
+  end
+
+  // A walk or output step this cycle
+  assign walk_moved = u_probe.u_walk.d_load || u_probe.u_walk.d_issue || u_probe.u_walk.c_move ||
+      u_probe.emit_done || u_probe.grant_walk || u_probe.grant_token || u_probe.grant_absent ||
+      u_probe.u_walk.chain_valid_q;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry
+    assign ent_tag[e] = u_probe.u_table.tag_q[e];
+    assign land_id[e] = u_probe.u_table.u_land_queue.mem_q[e];
+    assign new_id[e]  = u_probe.u_table.u_alloc_ar.mem_q[e];
+    assign hop_id[e]  = u_probe.u_table.u_hop_ar.mem_q[e];
+  end
+
+endmodule
