@@ -628,6 +628,59 @@ engine steps rest on the control contract listed under Assumptions in
 *Formal proofs*, and all three steps are proved at the formal configuration,
 like the engine proofs themselves. ``make mutants-equiv`` took 264 s beside
 other jobs, 77 s of it for m27.
+Formal proofs
+-------------
+
+The SymbiYosys proofs at the formal size are described in the notes *Formal
+proofs*. For drains and stops, each unit's idle term is proved against a
+count of the items the unit holds, taken from its own handshakes, so a stage
+left out of the term fails the proof. The two engines are counted as
+follows.
+
+.. list-table:: Engine idle counts
+   :header-rows: 1
+
+   * - engine
+     - item
+     - in
+     - out
+   * - build
+     - tuple
+     - input handshake of a tuple entry
+     - ``inserted`` and ``dropped`` events
+   * - build
+     - done token
+     - input handshake of a batch end
+     - result handshake, restarted by a stop
+   * - build
+     - write
+     - push into the write queue, AW and last W handshakes
+     - B handshake
+   * - both
+     - read
+     - AR handshake
+     - last R handshake
+   * - both
+     - bucket RAM read
+     - read enable
+     - the next cycle
+   * - probe
+     - probe
+     - input handshake of a tuple entry
+     - commit of a Bloom-absent probe, release of a slot, restarted by a
+       drop
+   * - probe
+     - result
+     - push into the output queue
+     - result handshake, restarted by a stop
+   * - probe
+     - done token
+     - input handshake of a batch end
+     - result handshake of the token, restarted by a stop or a drop
+
+While ``idle`` is high, every count must be zero and no ``VALID``, event or
+error may be raised, and an idle engine that takes no input must be idle in
+the next cycle.
 
 Running
 -------

@@ -137,8 +137,11 @@ channels), each proof unbounded unless a depth is given:
   most 4)
 - a drain or stop completing on one quiet snapshot of the idle terms
   (control), and no item held while the ingress, predicate, router, Bloom
-  unit, collector or the channel outside its engines reports idle (the
-  collector's done tokens to depth 10)
+  unit, collector, the channel outside its engines, the build engine or the
+  probe engine reports idle (the collector's done tokens to depth 10)
+- an idle build or probe engine that takes no input staying idle (build
+  19 s, probe 51 s, each run alone with `make formal-drain.build_engine.prove`
+  and `make formal-drain.probe_engine.prove` on a loaded machine)
 
 The freeing bound task (`free`) took 84 s on its own target
 (`make formal-probe.probe.free`) beside one other proof with the machine
@@ -244,12 +247,19 @@ deliberately faulty variant fails on its named property.
   a core of its own, and ran past 15 minutes beside the simulation
   regression of `.ci/run`, so `make formal` allows 3,600 s per task. It
   starts first.
-- The idle terms of the build and probe engines are not proved to cover
-  every stage. That rests on reading the RTL and on the completion
-  assertions of the top, which count every port's reads and writes and run
-  in every top-level test. The collector's done-token count is proved to
-  depth 10 only, and the collector and channel proofs assume no stop. The
-  ingress's boundary rule used by the drain proof is a simulation assertion.
+- The engine idle proofs cut the build engine's pending lists and the probe
+  engine's probe lists. They rest on rules of those lists that are
+  simulation assertions only (a pending list holds a tuple only while tuples
+  are counted, a slot is offered only while one is free, and the probe walk
+  releases only a slot in use), and on the write queue contract proved
+  apart. The probe engine's hop count pipeline is not in its idle term.
+  After a drop that frees an entry right after its hop, the engine can
+  report idle for up to three cycles with a count step on the way. The late
+  write goes to a free entry and no allocation meets it (proved), but by our
+  reading of the RTL with one cycle to spare at the engine's own contract.
+  The collector's done-token count is proved to depth 10 only, and the
+  collector and channel proofs assume no stop. The ingress's boundary rule
+  used by the drain proof is a simulation assertion.
 - Mutant m27 (the sum of a channel's extra errors) is proved equivalent
   only under the control contract that the engine proofs assume: the phase
   changes only while the engine is idle, with no input presented. The top
