@@ -52,13 +52,11 @@ module avh_build_engine_formal
     output logic [ QueueDepth-1:0][EntW-1:0] arq_id,
 
     // Compare and act stages
-    output logic                     cmp_valid,
-    output avh_entry_t               cmp_entry,
-    output logic                     act_valid,
-    output avh_entry_t               act_entry,
-    output logic       [Entries-1:0] act_hit,
-    output logic                     act_miss,
-    output logic                     stop_held,
+    output logic       cmp_valid,
+    output avh_entry_t cmp_entry,
+    output logic       act_valid,
+    output avh_entry_t act_entry,
+    output logic       stop_held,
 
     // Pending tuples and apply unit
     output logic [  UsedW-1:0] pend_used,
@@ -67,7 +65,6 @@ module avh_build_engine_formal
     output logic               apply_busy,
     output logic [   EntW-1:0] apply_entry,
     output logic [Entries-1:0] apply_entry_hot,
-    output logic [Entries-1:0] apply_pick,
     output logic [        2:0] apply_state,
     output logic               apply_tuple,
     output logic               apply_hold,
@@ -90,7 +87,6 @@ module avh_build_engine_formal
     output logic [        EntW-1:0]           b_held_id,
 
     // Done tokens
-    output logic                             batch_take,
     output logic                             batch_mark,
     output logic [       TagW-1:0]           batch_tag,
     output logic [    NumTags-1:0]           batch_end,
@@ -158,8 +154,6 @@ module avh_build_engine_formal
   assign cmp_entry       = u_build.cmp_entry_q;
   assign act_valid       = u_build.act_valid_q;
   assign act_entry       = u_build.act_entry_q;
-  assign act_hit         = u_build.act_hit_q;
-  assign act_miss        = u_build.act_miss_q;
   assign stop_held       = u_build.stop_q;
 
   // PENDING AND APPLY
@@ -169,7 +163,6 @@ module avh_build_engine_formal
   assign apply_busy      = u_build.apply_busy;
   assign apply_entry     = u_build.apply_entry;
   assign apply_entry_hot = u_build.apply_entry_hot;
-  assign apply_pick      = u_build.u_apply.u_arb.g_registered.pick_q[0].grant;
   assign apply_state     = u_build.u_apply.state_q;
   assign apply_tuple     = u_build.u_apply.tuple_valid_q;
   assign apply_hold      = u_build.u_apply.hold_q;
@@ -191,7 +184,6 @@ module avh_build_engine_formal
   assign b_held_id       = u_build.u_writes.b_entry;
 
   // DONE TOKENS
-  assign batch_take      = u_build.u_batch.take_q;
   assign batch_mark      = u_build.u_batch.mark_end_q;
   assign batch_tag       = u_build.u_batch.take_tag_q;
   assign batch_end       = u_build.u_batch.end_q;

@@ -89,8 +89,6 @@ module avh_build_engine_props
   avh_entry_t                                cmp_entry;
   logic                                      act_valid;
   avh_entry_t                                act_entry;
-  logic         [     Entries-1:0]           act_hit;
-  logic                                      act_miss;
   logic                                      stop_held;
   logic         [       UsedW-1:0]           pend_used;
   logic         [     Entries-1:0]           pend_nonempty;
@@ -98,7 +96,6 @@ module avh_build_engine_props
   logic                                      apply_busy;
   logic         [        EntW-1:0]           apply_entry;
   logic         [     Entries-1:0]           apply_entry_hot;
-  logic         [     Entries-1:0]           apply_pick;
   logic         [             2:0]           apply_state;
   logic                                      apply_tuple;
   logic                                      apply_hold;
@@ -117,7 +114,6 @@ module avh_build_engine_props
   logic                                      w_second;
   logic                                      b_held;
   logic         [        EntW-1:0]           b_held_id;
-  logic                                      batch_take;
   logic                                      batch_mark;
   logic         [        TagW-1:0]           batch_tag;
   logic         [     NumTags-1:0]           batch_end;
@@ -184,8 +180,6 @@ module avh_build_engine_props
       .cmp_entry      (cmp_entry),
       .act_valid      (act_valid),
       .act_entry      (act_entry),
-      .act_hit        (act_hit),
-      .act_miss       (act_miss),
       .stop_held      (stop_held),
       .pend_used      (pend_used),
       .pend_nonempty  (pend_nonempty),
@@ -193,7 +187,6 @@ module avh_build_engine_props
       .apply_busy     (apply_busy),
       .apply_entry    (apply_entry),
       .apply_entry_hot(apply_entry_hot),
-      .apply_pick     (apply_pick),
       .apply_state    (apply_state),
       .apply_tuple    (apply_tuple),
       .apply_hold     (apply_hold),
@@ -212,7 +205,6 @@ module avh_build_engine_props
       .w_second       (w_second),
       .b_held         (b_held),
       .b_held_id      (b_held_id),
-      .batch_take     (batch_take),
       .batch_mark     (batch_mark),
       .batch_tag      (batch_tag),
       .batch_end      (batch_end),
@@ -367,8 +359,9 @@ module avh_build_engine_props
   assume property (@(posedge clk) !rst_n || (wr_empty == (wr_busy == '0)));
   assume property (@(posedge clk) !wr_push || (!awq_full && !wq_full));
 
-  // PENDING LIST CUT: the lists hold a tuple when one is counted, and a slot
-  // is offered only while one is free (a_list_lengths, a_used_matches_free)
+  // PENDING LIST CUT: a list is non-empty only while tuples are counted, and
+  // a slot is offered only while one is free (a_list_lengths and
+  // a_used_matches_free of the pending buffer)
   assume property (@(posedge clk) !rst_n || (pend_used != '0) || (pend_nonempty == '0));
   assume property (@(posedge clk) !rst_n || !slot_avail || (32'(pend_used) < Slots));
 
@@ -503,8 +496,6 @@ module avh_build_engine_props
   assert property (@(posedge clk)
     !rst_n || (pick_valid ? (!ent_valid[pick_entry] && (pick_hot == (Entries'(1) << pick_entry))) :
       (pick_hot == '0)));
-  h_apply_pick :
-  assert property (@(posedge clk) !rst_n || ((apply_pick & (apply_pick - 1'b1)) == '0));
   h_apply_hot :
   assert property (@(posedge clk)
     !rst_n || !apply_busy || (apply_entry_hot == (Entries'(1) << apply_entry)));

@@ -40,7 +40,6 @@ module avh_probe_engine_formal
     output logic                           alloc_valid,
     output logic [   EntW-1:0]             alloc_entry,
     output logic                           release_valid,
-    output logic                           hop_valid,
     output logic [   EntW-1:0]             chain_entry,
     output logic                           drop,
     output logic                           halted,
@@ -98,14 +97,11 @@ module avh_probe_engine_formal
     output logic [Entries-1:0][EntW-1:0] land_id,
     output logic                         d_valid,
     output logic [   EntW-1:0]           d_entry,
-    output logic                         d_first,
     output logic                         c_valid,
     output logic [   EntW-1:0]           c_entry,
     output logic                         c_last,
     output logic                         e_valid,
     output logic                         chain_valid,
-    output logic                         chain_err,
-    output logic                         walk_moved,
     output logic [        1:0]           out_count,
     output logic                         out_full,
     output logic                         out_empty,
@@ -128,7 +124,6 @@ module avh_probe_engine_formal
     output logic               emit_done,
     output logic               emit_release,
     output logic [SlotIdW-1:0] emit_slot,
-    output logic               grant_token,
 
     // Batch accounting
     output logic               batch_probe,
@@ -189,7 +184,6 @@ module avh_probe_engine_formal
   assign alloc_valid      = u_probe.s2_alloc;
   assign alloc_entry      = u_probe.alloc_entry;
   assign release_valid    = u_probe.release_valid;
-  assign hop_valid        = u_probe.hop_valid;
   assign chain_entry      = u_probe.chain_entry;
   assign drop             = u_probe.drop;
   assign halted           = u_probe.halted_q;
@@ -239,13 +233,11 @@ module avh_probe_engine_formal
   assign land_empty       = u_probe.u_table.u_land_queue.empty_q;
   assign d_valid          = u_probe.u_walk.d_valid_q;
   assign d_entry          = u_probe.u_walk.d_entry_q;
-  assign d_first          = u_probe.u_walk.d_first_q;
   assign c_valid          = u_probe.u_walk.c_valid_q;
   assign c_entry          = u_probe.u_walk.c_entry_q;
   assign c_last           = u_probe.u_walk.c_last_q;
   assign e_valid          = u_probe.u_walk.e_valid_q;
   assign chain_valid      = u_probe.u_walk.chain_valid_q;
-  assign chain_err        = u_probe.chain_err;
 
   assign out_count        = u_probe.u_out_queue.count_q;
   assign out_full         = u_probe.u_out_queue.full_q;
@@ -266,7 +258,6 @@ module avh_probe_engine_formal
   assign emit_done        = u_probe.emit_done;
   assign emit_release     = u_probe.emit_release;
   assign emit_slot        = u_probe.emit_slot;
-  assign grant_token      = u_probe.grant_token;
 
   assign batch_probe      = u_probe.u_batches.probe_q;
   assign batch_done       = u_probe.u_batches.done_q;
@@ -288,11 +279,6 @@ module avh_probe_engine_formal
     assign out_token[k] = u_probe.u_out_queue.mem_q[k].token;
     assign out_tag[k]   = u_probe.u_out_queue.mem_q[k].tag;
   end
-
-  // A walk or output step this cycle
-  assign walk_moved = u_probe.u_walk.d_load || u_probe.u_walk.d_issue || u_probe.u_walk.c_move ||
-      u_probe.emit_done || u_probe.grant_walk || u_probe.grant_token || u_probe.grant_absent ||
-      u_probe.u_walk.chain_valid_q;
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry
     assign ent_tag[e] = u_probe.u_table.tag_q[e];

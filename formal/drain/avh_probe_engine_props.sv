@@ -66,7 +66,6 @@ module avh_probe_engine_props
   logic                                       alloc_valid;
   logic         [       EntW-1:0]             alloc_entry;
   logic                                       release_valid;
-  logic                                       hop_valid;
   logic         [       EntW-1:0]             chain_entry;
   logic                                       drop;
   logic                                       halted;
@@ -114,14 +113,11 @@ module avh_probe_engine_props
   logic         [    Entries-1:0][  EntW-1:0] land_id;
   logic                                       d_valid;
   logic         [       EntW-1:0]             d_entry;
-  logic                                       d_first;
   logic                                       c_valid;
   logic         [       EntW-1:0]             c_entry;
   logic                                       c_last;
   logic                                       e_valid;
   logic                                       chain_valid;
-  logic                                       chain_err;
-  logic                                       walk_moved;
   logic         [            1:0]             out_count;
   logic                                       out_full;
   logic                                       out_empty;
@@ -140,7 +136,6 @@ module avh_probe_engine_props
   logic                                       emit_done;
   logic                                       emit_release;
   logic         [    SlotIdW-1:0]             emit_slot;
-  logic                                       grant_token;
   logic                                       batch_probe;
   logic                                       batch_done;
   logic                                       batch_mark;
@@ -193,7 +188,6 @@ module avh_probe_engine_props
       .alloc_valid     (alloc_valid),
       .alloc_entry     (alloc_entry),
       .release_valid   (release_valid),
-      .hop_valid       (hop_valid),
       .chain_entry     (chain_entry),
       .drop            (drop),
       .halted          (halted),
@@ -241,14 +235,11 @@ module avh_probe_engine_props
       .land_id         (land_id),
       .d_valid         (d_valid),
       .d_entry         (d_entry),
-      .d_first         (d_first),
       .c_valid         (c_valid),
       .c_entry         (c_entry),
       .c_last          (c_last),
       .e_valid         (e_valid),
       .chain_valid     (chain_valid),
-      .chain_err       (chain_err),
-      .walk_moved      (walk_moved),
       .out_count       (out_count),
       .out_full        (out_full),
       .out_empty       (out_empty),
@@ -267,7 +258,6 @@ module avh_probe_engine_props
       .emit_done       (emit_done),
       .emit_release    (emit_release),
       .emit_slot       (emit_slot),
-      .grant_token     (grant_token),
       .batch_probe     (batch_probe),
       .batch_done      (batch_done),
       .batch_mark      (batch_mark),

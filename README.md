@@ -140,12 +140,12 @@ channels), each proof unbounded unless a depth is given:
   unit, collector, the channel outside its engines, the build engine or the
   probe engine reports idle (the collector's done tokens to depth 10)
 - an idle build or probe engine that takes no input staying idle (build
-  19 s, probe 51 s, each run alone with `make formal-drain.build_engine.prove`
+  23 s, probe 42 s, each run alone with `make formal-drain.build_engine.prove`
   and `make formal-drain.probe_engine.prove` on a loaded machine)
 
 The freeing bound task (`free`) took 84 s on its own target
 (`make formal-probe.probe.free`) beside one other proof with the machine
-loaded by other jobs, and its covers (`freecover`) 28 s. `make -j2 formal` passed in 10 minutes on two cores shared with other jobs, the write queue proof being the longest task (570 s). That run predates the two freeing tasks and was not repeated with them.
+loaded by other jobs, and its covers (`freecover`) 28 s. `make -j2 formal` passed in 10 minutes on two cores shared with other jobs, the write queue proof being the longest task (570 s). That run predates the two freeing tasks and the four engine idle tasks (about two more minutes of proof time) and was not repeated with them.
 
 Synthesis from `make synth` (default build, ASAP7 slow corner, 1739 ps,
 before placement, ideal clock): 2,261,429 cells, 549,844 flops and 160
