@@ -65,6 +65,7 @@ module avh_build_engine_formal
     output logic               apply_busy,
     output logic [   EntW-1:0] apply_entry,
     output logic [Entries-1:0] apply_entry_hot,
+    output logic [Entries-1:0] apply_grant,
     output logic [        2:0] apply_state,
     output logic               apply_tuple,
     output logic               apply_hold,
@@ -163,6 +164,7 @@ module avh_build_engine_formal
   assign apply_busy      = u_build.apply_busy;
   assign apply_entry     = u_build.apply_entry;
   assign apply_entry_hot = u_build.apply_entry_hot;
+  assign apply_grant     = u_build.u_apply.grant;
   assign apply_state     = u_build.u_apply.state_q;
   assign apply_tuple     = u_build.u_apply.tuple_valid_q;
   assign apply_hold      = u_build.u_apply.hold_q;

@@ -96,6 +96,7 @@ module avh_build_engine_props
   logic                                      apply_busy;
   logic         [        EntW-1:0]           apply_entry;
   logic         [     Entries-1:0]           apply_entry_hot;
+  logic         [     Entries-1:0]           apply_grant;
   logic         [             2:0]           apply_state;
   logic                                      apply_tuple;
   logic                                      apply_hold;
@@ -187,6 +188,7 @@ module avh_build_engine_props
       .apply_busy     (apply_busy),
       .apply_entry    (apply_entry),
       .apply_entry_hot(apply_entry_hot),
+      .apply_grant    (apply_grant),
       .apply_state    (apply_state),
       .apply_tuple    (apply_tuple),
       .apply_hold     (apply_hold),
@@ -496,6 +498,8 @@ module avh_build_engine_props
   assert property (@(posedge clk)
     !rst_n || (pick_valid ? (!ent_valid[pick_entry] && (pick_hot == (Entries'(1) << pick_entry))) :
       (pick_hot == '0)));
+  h_apply_grant :
+  assert property (@(posedge clk) !rst_n || ((apply_grant & (apply_grant - 1'b1)) == '0));
   h_apply_hot :
   assert property (@(posedge clk)
     !rst_n || !apply_busy || (apply_entry_hot == (Entries'(1) << apply_entry)));
