@@ -40,6 +40,13 @@ FORMAL_RUNS += \
   drain.probe_engine.prove \
   drain.probe_engine.cover
 
+# Deliberate test bugs in copies of the engines, one idle term removed each
+# (outside CI)
+.PHONY: formal-idle-bugs
+formal-idle-bugs:
+	@mkdir -p $(FORMAL_OUT)
+	@python3 formal/drain/idle_bugs.py $(FORMAL_OUT)/idle-bugs
+
 # The read bound at the latency of 4 needs a 42-step induction, too long for
 # CI on a loaded machine, so it runs on its own with a longer time-out
 FORMAL_SLOW_RUNS := \

@@ -67,6 +67,7 @@ size (2.3 million cells) is synthesized and timed only.
 | `make coverage` | line and branch coverage with Verilator over the functional tests |
 | `make formal` | SymbiYosys proofs at two channels and four entries |
 | `make formal-slow` | the probe read and freeing bounds at a memory latency of 4 (outside CI) |
+| `make formal-idle-bugs` | the engine idle proofs on copies of the engines with one idle term removed each (outside CI) |
 | `make mutants` | `make mutants-equiv`, then the 31 one-line RTL faults of `scripts/mutants/mutants.tsv` against their tests (`ONLY=` picks faults by ID) |
 | `make mutants-equiv` | proofs that the waived mutants m18 (eqy) and m27 (SymbiYosys) equal the design |
 | `make model` | Murphi models of the build and probe protocols (outside CI, needs the rumur package) |
