@@ -1,7 +1,4 @@
 #!/usr/bin/env python3
-# Deliberate test bugs for the engine idle proofs. Each case copies one engine
-# file with one term taken out of its idle expression and runs the prove task
-# on the copy. The repository files are never changed.
 
 import pathlib
 import re
@@ -11,7 +8,8 @@ import sys
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 
-# name, task file, RTL file, text, replacement, expected result
+# Deliberate test bugs: name, task file, engine file, idle term text, its
+# replacement, expected result of the prove task on the copy
 CASES = [
     ("build_act", "build_engine", "avh_build_engine.sv",
      "!cmp_valid_q &&\n      !act_valid_q &&", "!cmp_valid_q &&", "fail"),
@@ -42,6 +40,8 @@ CASES = [
 ]
 
 
+# The task file with the copy in place of the engine file and every other
+# path made absolute
 def task_file(task, rtl_name, copy):
     lines = []
     for line in (HERE / f"{task}.sby").read_text().splitlines():
