@@ -441,7 +441,10 @@ module avh_probe_table
   );
 
   assign land_head = head_q[land_entry];
-  assign idle      = (&free_q) && !ar_valid_q;
+  // The hop count pipeline writes an entry's count up to four cycles after the
+  // hop, so it holds idle low until it has run out
+  assign idle = (&free_q) && !ar_valid_q && !hop_step_q && !high_any_q && !check_q &&
+      !reach_valid_q;
 
   // ASSERTIONS
   // Tables are passed in, so the assertions see sampled values
