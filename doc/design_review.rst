@@ -270,3 +270,14 @@ about it and the test or run that covers it. Test names are those of
        listed in *Formal proofs*, section *Freeing bound*.
      - ``build/writes.sby records`` and ``count``, ``probe/probe.sby bound``
        and ``free``
+   * - E14
+     - The probe engine's idle term left out the hop count pipeline of its
+       entry table. After a drop right after a hop, the engine reported idle
+       for up to three cycles while count steps were still on the way. The
+       late writes went to a free entry, so no result changed, but the
+       margin to an allocation of that entry was one cycle.
+     - low
+     - The four stages of the pipeline are part of the entry table's idle
+       term, and the engine idle proof checks that no count step is on the
+       way while the engine is idle.
+     - ``drain/probe_engine.sby prove``

@@ -596,7 +596,7 @@ module avh_probe_engine_props
   p_idle_nothing_held :
   assert property (@(posedge clk)
     !rst_n || !idle || ((probes_q == '0) && (results_q == '0) && (owed_q == '0) &&
-      (port_reads == '0) && !ram_read_q));
+      (port_reads == '0) && !ram_read_q && (hop_counting == '0)));
   p_idle_quiet :
   assert property (@(posedge clk)
     !rst_n || !idle || (!axi_req.ar_valid && !res_valid && (bram_en == '0) && (events == '0) &&
@@ -656,9 +656,9 @@ module avh_probe_engine_props
       ((events.key_matches == '0) || batch_done) &&
       (((events.bucket_reads == '0) && (events.chain_hops == '0)) || (port_reads != '0)));
 
-  // The hop count pipeline is not part of the idle term. Its late writes go
-  // to fields of a free entry, which are cleared as the entry is allocated,
-  // so no allocation may meet a count step of its entry still on the way.
+  // A drop can free an entry with its count steps still on the way. Their
+  // late writes go to fields of a free entry, which are cleared as the entry
+  // is allocated, so no allocation may meet a count step of its entry.
   p_no_stale_hop_count :
   assert property (@(posedge clk) !rst_n || !alloc_valid || !hop_counting[alloc_entry]);
 
@@ -672,8 +672,7 @@ module avh_probe_engine_props
     assert property (@(posedge clk) !rst_n || flush_last_q || (places[t] == PlaceW'(owed_q[t])));
   end
 
-  // COVERS: idle after a probe job, after a stop, and with the hop count
-  // pipeline still running
+  // COVERS: idle after a probe job and after a stop
   logic released_q;
   logic token_out_q;
 
@@ -691,8 +690,8 @@ module avh_probe_engine_props
   cover property (@(posedge clk) rst_n && idle && released_q && token_out_q);
   c_idle_after_stop :
   cover property (@(posedge clk) rst_n && idle && stop && released_q);
-  c_idle_hop_counting :
-  cover property (@(posedge clk) rst_n && idle && (hop_counting != '0));
+  c_hop_count_after_drop :
+  cover property (@(posedge clk) rst_n && drop && (hop_counting != '0));
 
 
 endmodule

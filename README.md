@@ -253,11 +253,7 @@ deliberately faulty variant fails on its named property.
   simulation assertions only (a pending list holds a tuple only while tuples
   are counted, a slot is offered only while one is free, and the probe walk
   releases only a slot in use), and on the write queue contract proved
-  apart. The probe engine's hop count pipeline is not in its idle term.
-  After a drop that frees an entry right after its hop, the engine can
-  report idle for up to three cycles with a count step on the way. The late
-  write goes to a free entry and no allocation meets it (proved), but by our
-  reading of the RTL with one cycle to spare at the engine's own contract.
+  apart.
   The collector's done-token count is proved to depth 10 only, and the
   collector and channel proofs assume no stop. The ingress's boundary rule
   used by the drain proof is a simulation assertion.
