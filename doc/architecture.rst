@@ -228,9 +228,14 @@ stale data.
 For timing the engine registers ``stop``, ``phase_start``, the epoch and the
 channel configuration on entry, so it follows them one cycle late. Free
 entries, pending slots and write records are picked one cycle ahead, in groups
-of 16 with a registered candidate per group. Address adds (home bucket, spill
-room) take two or three stages. Per-tag counts are kept in two 16-bit halves,
-so a done token leaves one or two cycles after the last tuple of its batch.
+of 16 with a registered candidate per group. The apply unit's round-robin pick
+has a second register that holds the candidate of the group whose turn it is,
+so the grant is that register ANDed with the entries still queued. An entry is
+taken at the earliest two cycles after it is queued, and the pick needs two
+free cycles after each grant, which the four cycles of the shortest apply
+session leave. Address adds (home bucket, spill room) take two or three
+stages. Per-tag counts are kept in two 16-bit halves, so a done token leaves
+one or two cycles after the last tuple of its batch.
 
 The Murphi model of this protocol (``model/build_inflight.m``) fixed two rules
 that the RTL keeps: an entry is never freed while a tuple in either lookup

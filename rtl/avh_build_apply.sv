@@ -97,7 +97,7 @@ module avh_build_apply
   assign can_grant = !stop && ((state_q == ApIdle) || store_done);
   assign granted = can_grant && (|grant);
 
-  // Sessions are at least four cycles apart, so a grant from registers loses nothing
+  // Sessions start at least four cycles apart, as the registered pick needs three between grants
   avh_rr_arb #(
       .N         (Entries),
       .Registered(1'b1)

@@ -82,6 +82,7 @@ module avh_build_formal
     output logic [   EntW-1:0] apply_entry,
     output logic [Entries-1:0] apply_entry_hot,
     output logic [Entries-1:0] apply_pick,
+    output logic [Entries-1:0] apply_offer,
     output logic [        2:0] apply_state,
     output logic               apply_tuple,
     output logic               apply_hold
@@ -160,6 +161,7 @@ module avh_build_formal
   assign apply_entry     = u_build.apply_entry;
   assign apply_entry_hot = u_build.apply_entry_hot;
   assign apply_pick      = u_build.u_apply.u_arb.g_registered.pick_q[0].grant;
+  assign apply_offer     = u_build.u_apply.u_arb.g_registered.offer_q;
   assign apply_state     = u_build.u_apply.state_q;
   assign apply_tuple     = u_build.u_apply.tuple_valid_q;
   assign apply_hold      = u_build.u_apply.hold_q;

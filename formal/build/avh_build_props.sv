@@ -69,6 +69,7 @@ module avh_build_props
   logic         [    Entries-1:0]             pick_hot;
   logic         [    Entries-1:0]             apply_entry_hot;
   logic         [    Entries-1:0]             apply_pick;
+  logic         [    Entries-1:0]             apply_offer;
   logic         [  QueuePtrW-1:0]             arq_wr_ptr;
   logic                                       arq_full;
   logic                                       arq_empty;
@@ -151,6 +152,7 @@ module avh_build_props
       .pick_hot       (pick_hot),
       .apply_entry_hot(apply_entry_hot),
       .apply_pick     (apply_pick),
+      .apply_offer    (apply_offer),
       .arq_wr_ptr     (arq_wr_ptr),
       .arq_full       (arq_full),
       .arq_empty      (arq_empty),
@@ -383,6 +385,8 @@ module avh_build_props
       (pick_hot == '0)));
   h_apply_pick :
   assert property (@(posedge clk) !rst_n || ((apply_pick & (apply_pick - 1'b1)) == '0));
+  h_apply_offer :
+  assert property (@(posedge clk) !rst_n || ((apply_offer & (apply_offer - 1'b1)) == '0));
   h_apply_hot :
   assert property (@(posedge clk)
     !rst_n || !apply_busy || (apply_entry_hot == (Entries'(1) << apply_entry)));

@@ -1,7 +1,7 @@
 // Round-robin arbiter with a one-hot grant.
 module avh_rr_arb #(
     parameter int unsigned N = 4,
-    parameter bit Registered = 1'b0  // grant from registers, a cycle behind the requests
+    parameter bit Registered = 1'b0  // grant from registers, two cycles behind the requests
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -63,10 +63,12 @@ module avh_rr_arb #(
       end
     end
   end else begin : g_registered
-    // Requesters form groups of up to 16. Each group's pick is registered, and
-    // the groups take turns among those that had a request. A requester that has
-    // withdrawn is not granted. The pick after a grant is used comes a cycle
-    // later, so the user must not use grants in two cycles in a row.
+    // Requesters form groups of up to 16. The pick of each group is registered,
+    // then the offer: the pick of the group whose turn it is, with the mask and
+    // turn it leaves once used. The requests only gate the offer, so none reaches
+    // a mask or turn register, and a requester that has withdrawn is not granted.
+    // A used grant reaches the offer two cycles later, so the user must leave two
+    // cycles between grants and raise advance only with a grant.
     localparam int unsigned GroupW = (N < 16) ? N : 16;
     localparam int unsigned Groups = (N + GroupW - 1) / GroupW;
 
@@ -107,7 +109,6 @@ module avh_rr_arb #(
     endfunction
 
     logic [Groups*GroupW-1:0] req_wide;
-    logic [Groups*GroupW-1:0] grant_wide;
     group_pick_t pick_q[Groups];
     logic [GroupW-1:0] group_mask_q[Groups];
     logic [Groups-1:0] any_q;
@@ -115,6 +116,13 @@ module avh_rr_arb #(
     logic [Groups-1:0] turn_high;
     logic [Groups-1:0] chosen;
     logic [Groups-1:0] next_turn;
+    logic [Groups*GroupW-1:0] offer;
+    logic [GroupW-1:0] offer_mask;
+
+    logic [Groups*GroupW-1:0] offer_q;
+    logic [Groups-1:0] offer_group_q;
+    logic [GroupW-1:0] offer_mask_q;  // mask of that group once the offer is used
+    logic [Groups-1:0] offer_turn_q;  // turn once the offer is used
 
     assign req_wide = (Groups * GroupW)'(req);
 
@@ -146,12 +154,14 @@ module avh_rr_arb #(
     end
 
     always_comb begin
+      offer_mask = '0;
       for (int unsigned g = 0; g < Groups; g++) begin
-        grant_wide[g*GroupW+:GroupW] = chosen[g] ? pick_q[g].grant : '0;
+        offer[g*GroupW+:GroupW] = chosen[g] ? pick_q[g].grant : '0;
+        offer_mask |= chosen[g] ? pick_q[g].mask : '0;
       end
     end
 
-    assign grant = grant_wide[N-1:0] & req;
+    assign grant = offer_q[N-1:0] & req;
 
     for (genvar g = 0; g < Groups; g++) begin : g_group
       always_ff @(posedge clk or negedge rst_n) begin
@@ -162,18 +172,33 @@ module avh_rr_arb #(
         end else begin
           pick_q[g] <= group_rr(req_wide[g*GroupW+:GroupW], group_mask_q[g]);
           any_q[g]  <= (req_wide[g*GroupW+:GroupW] != '0);
-          if (advance && (grant != '0) && chosen[g]) begin
-            group_mask_q[g] <= pick_q[g].mask;
+          if (advance && offer_group_q[g]) begin
+            group_mask_q[g] <= offer_mask_q;
           end
         end
+      end
+    end
+
+    // OFFER
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        offer_q       <= '0;
+        offer_group_q <= '0;
+        offer_mask_q  <= '1;
+        offer_turn_q  <= '1;
+      end else begin
+        offer_q       <= offer;
+        offer_group_q <= chosen;
+        offer_mask_q  <= offer_mask;
+        offer_turn_q  <= next_turn;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         turn_q <= '1;
-      end else if (advance && (grant != '0)) begin
-        turn_q <= next_turn;
+      end else if (advance) begin
+        turn_q <= offer_turn_q;
       end
     end
   end
@@ -192,7 +217,42 @@ module avh_rr_arb #(
     assert property (@(posedge clk) disable iff (!rst_n) (req != '0) |-> (grant != '0));
   end else begin : g_registered_check
     a_grants_apart :
-    assert property (@(posedge clk) disable iff (!rst_n) advance && (grant != '0) |=> !advance);
+    assert property (@(posedge clk) disable iff (!rst_n) advance |=> !advance ##1 !advance);
+    a_advance_granted :
+    assert property (@(posedge clk) disable iff (!rst_n) advance |-> (grant != '0));
+    a_offer_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(g_registered.offer_q));
+    a_offer_group_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(g_registered.offer_group_q));
+    a_offer_group :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (g_registered.offer_q != '0) == (g_registered.offer_group_q != '0));
+    a_grant_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n) (grant & ~$past(req, 2)) == '0);
+
+    // Round robin: a used grant moves its group's priority to the member above it
+    localparam int unsigned CheckW = (N < 16) ? N : 16;
+    localparam int unsigned CheckGroups = (N + CheckW - 1) / CheckW;
+    logic [CheckW-1:0] used_bits;
+    logic [CheckW-1:0] used_above;
+
+    always_comb begin
+      used_bits = '0;
+      for (int unsigned g = 0; g < CheckGroups; g++) begin
+        used_bits |= g_registered.offer_group_q[g] ? g_registered.offer_q[g*CheckW+:CheckW] : '0;
+      end
+      used_above = '0;
+      for (int unsigned i = 1; i < CheckW; i++) begin
+        used_above[i] = used_above[i-1] || used_bits[i-1];
+      end
+      if (used_above == '0) begin
+        used_above = '1;
+      end
+    end
+
+    a_mask_follows_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      advance |-> g_registered.offer_mask_q == used_above);
   end
   /* verilator lint_on SYNCASYNCNET */
 
