@@ -95,13 +95,25 @@ module avh_probe_buffer
   );
 
   // CREDITS
+  // The count one up and one down are formed from the register alone, so the
+  // late reserve and the release from the walk only choose among them.
+  logic               slot_release;
+  logic [CreditW-1:0] credit_up;
+  logic [CreditW-1:0] credit_down;
+
+  assign slot_release = emit_done && emit_release;
+  assign credit_up    = credit_q + 1'b1;
+  assign credit_down  = credit_q - 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= CreditW'(Slots);
     end else if (drop) begin
       credit_q <= CreditW'(Slots);
-    end else begin
-      credit_q <= credit_q - CreditW'(reserve) + CreditW'(emit_done && emit_release);
+    end else if (reserve && !slot_release) begin
+      credit_q <= credit_down;
+    end else if (slot_release && !reserve) begin
+      credit_q <= credit_up;
     end
   end
 
@@ -119,7 +131,7 @@ module avh_probe_buffer
       if (link_valid) begin
         last_q[link_slot] <= link_last;
       end
-      if (emit_done && emit_release) begin
+      if (slot_release) begin
         free_q[emit_slot] <= 1'b1;
       end
     end
@@ -202,6 +214,10 @@ module avh_probe_buffer
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     !drop |-> (CreditW'(Slots) - used) >= credit_q);
+  a_credit_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !drop |-> !(reserve && !slot_release && (credit_q == '0)) &&
+      !(slot_release && !reserve && (credit_q == CreditW'(Slots))));
   a_link_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> !free_q[link_slot]);
   a_release_in_use :
