@@ -14,6 +14,7 @@ module avh_control
     output logic      irq,
 
     output avh_ctrl_t     ctrl,
+    output avh_ctrl_t     ctrl_next,
     output avh_job_t      job,
     output avh_chan_cfg_t chan_cfg[Cfg.channels],
 
@@ -495,6 +496,9 @@ module avh_control
     ctrl_d.discard = state_d == StStopped;
     ctrl_d.stop = state_d == StStopping;
   end
+
+  // The ingress decides its registered tready a cycle ahead from this copy
+  assign ctrl_next = ctrl_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -45,6 +45,7 @@ module avh_hash_join
 
   // CONTROL SIGNALS
   avh_ctrl_t                      ctrl;
+  avh_ctrl_t                      ctrl_next;
   avh_job_t                       job;
   avh_chan_cfg_t                  chan_cfg              [Channels];
 
@@ -83,6 +84,7 @@ module avh_hash_join
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .ctrl         (ctrl),
+      .ctrl_next    (ctrl_next),
       .batch_closed (batch_closed),
       .out_valid    (ingress_valid),
       .out_beat     (ingress_beat),
@@ -245,6 +247,7 @@ module avh_hash_join
       .s_axil_rsp           (s_axil_rsp),
       .irq                  (irq),
       .ctrl                 (ctrl),
+      .ctrl_next            (ctrl_next),
       .job                  (job),
       .chan_cfg             (chan_cfg),
       .ingress_mid_batch    (ingress_mid_batch),

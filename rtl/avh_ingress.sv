@@ -1,4 +1,4 @@
-// Tuple input: tkeep check, batch tagging, four hash lanes and the credited output queue.
+// Tuple input: registered input stage, tkeep check, batch tagging, four hash lanes and the credited output queue.
 module avh_ingress
   import avh_pkg::*;
 #(
@@ -14,6 +14,7 @@ module avh_ingress
     output logic                   s_axis_tready,
 
     input avh_ctrl_t ctrl,
+    input avh_ctrl_t ctrl_next,    // control's next state, ctrl one cycle early
     input logic      batch_closed,
 
     output logic      out_valid,
@@ -27,17 +28,20 @@ module avh_ingress
     output logic [   2:0] stream_errors
 );
 
-  // The ingress has no build option and does not look at the phase
+  // The ingress has no build option and does not look at the phase. Accept
+  // and boundary act through ctrl_next and are read from ctrl by assertions only.
   /* verilator lint_off UNUSEDSIGNAL */
   avh_cfg_t   unused_cfg;
   avh_phase_e unused_phase;
+  avh_phase_e unused_next_phase;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_cfg   = Cfg;
-  assign unused_phase = ctrl.phase;
+  assign unused_cfg        = Cfg;
+  assign unused_phase      = ctrl.phase;
+  assign unused_next_phase = ctrl_next.phase;
 
-  // A beat holds a queue slot from acceptance until it leaves, so the queue
-  // covers the input register, the hash pipeline and one cycle of pop latency.
+  // A beat holds a queue slot from its handshake until it leaves, so the queue
+  // covers the input stage, the hash pipeline and one cycle of pop latency.
   localparam int unsigned QueueDepth = HashStages + 4;
   localparam int unsigned PtrW = $clog2(QueueDepth);
   localparam int unsigned HeldW = $clog2(QueueDepth + 1);
@@ -61,79 +65,129 @@ module avh_ingress
   endfunction
 
   // STATE
-  logic                  live_q;  // low in the first cycle after reset
-  logic                  mid_batch_q;
-  logic [        TagW:0] open_q;
-  logic [      TagW-1:0] tag_q;
-  logic [     HeldW-1:0] held_q;  // beats in the input register, hash pipeline and queue
-  logic [     HeldW-1:0] queued_q;  // beats in the queue with their hash
-  logic [      PtrW-1:0] alloc_ptr_q;
-  logic [      PtrW-1:0] commit_ptr_q;
-  logic [QueueDepth-1:0] read_onehot_q;
-  logic [LaneCountW-1:0] accepted_q;
-  logic [LaneCountW-1:0] stream_errors_q;
+  logic                   ready_q;
+  logic                   mid_batch_q;
+  logic [         TagW:0] open_q;
+  logic [       TagW-1:0] tag_q;
+  logic [      HeldW-1:0] held_q;  // beats in the input stage, hash pipeline and queue
+  logic [      HeldW-1:0] queued_q;  // beats in the queue with their hash
+  logic [       PtrW-1:0] alloc_ptr_q;
+  logic [       PtrW-1:0] commit_ptr_q;
+  logic [ QueueDepth-1:0] read_onehot_q;
+
+  // INPUT STAGE
+  // The stage never waits: a beat is taken only when the rules of its cycle
+  // allow it and a queue slot is free, so it always moves on in the next cycle.
+  logic                   stage_valid_q;
+  logic                   stage_last_q;
+  logic [StreamKeepW-1:0] stage_keep_q;
+  logic [    StreamW-1:0] stage_data_q;
+  logic                   take;
+  logic                   enter;
+
+  assign s_axis_tready = ready_q;
+  assign take          = s_axis_tvalid && ready_q;
+  assign enter         = take && !ctrl.discard;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= enter;
+    end
+  end
+
+  // Port data reaches the stage with no select in between
+  always_ff @(posedge clk) begin
+    if (ready_q) begin
+      stage_last_q <= s_axis_tlast;
+      stage_keep_q <= s_axis_tkeep;
+      stage_data_q <= s_axis_tdata;
+    end
+  end
 
   // TKEEP CHECK
-  logic [     Lanes-1:0] lane_present;
-  logic [     Lanes-1:0] lane_mixed;
-  logic                  any_present;
+  // The stage loads whenever tready is high, so its contents count only with
+  // stage_valid_q, which also keeps unknown bytes of absent lanes out.
+  logic [Lanes-1:0] lane_present;
+  logic [Lanes-1:0] lane_mixed;
+  logic             any_present;
 
   for (genvar i = 0; i < Lanes; i++) begin : g_keep
     logic [LaneKeepW-1:0] lane_keep;
 
-    assign lane_keep       = s_axis_tkeep[i*LaneKeepW+:LaneKeepW];
-    assign lane_present[i] = &lane_keep;
-    assign lane_mixed[i]   = (|lane_keep) && !lane_present[i];
+    assign lane_keep       = stage_keep_q[i*LaneKeepW+:LaneKeepW];
+    assign lane_present[i] = stage_valid_q && (&lane_keep);
+    assign lane_mixed[i]   = stage_valid_q && (|lane_keep) && !(&lane_keep);
   end
 
   assign any_present = |lane_present;
 
-  // INPUT HANDSHAKE
-  logic mode_ok;
-  logic open_ok;
-  logic room_ok;
-  logic take;
-  logic keep_beat;
-  logic opens_batch;
-  logic closes_batch;
-  logic clear_batches;
+  // BATCH STATE
+  logic          forward;
+  logic          drop;
+  logic          opens_batch;
+  logic          closes_batch;
+  logic          clear_batches;
+  logic          batch_open;  // mid-batch with the stage beat counted
+  logic [TagW:0] open_count;  // open batches with the stage beat counted
+  logic          mid_batch_d;
+  logic [TagW:0] open_d;
 
-  // Boundary admits only the rest of a partly accepted batch
-  assign mode_ok = (ctrl.accept || ctrl.boundary) && (!ctrl.boundary || mid_batch_q) &&
-      !ctrl.stop && !ctrl.phase_start;
-  assign open_ok = mid_batch_q || (open_q < MaxOpen);
-  assign room_ok = held_q < FullCount;
-
-  assign s_axis_tready = live_q && (ctrl.discard || (mode_ok && open_ok && room_ok));
-
-  assign take = s_axis_tvalid && s_axis_tready;
-  assign keep_beat = take && !ctrl.discard;
-  assign opens_batch = keep_beat && !mid_batch_q && (any_present || s_axis_tlast);
-  assign closes_batch = batch_closed && (open_q != '0);
+  // A beat with no tuple and no tlast ends here and gives its slot back
+  assign forward = stage_valid_q && (any_present || stage_last_q);
+  assign drop = stage_valid_q && !forward;
+  assign opens_batch = forward && !mid_batch_q;
+  assign closes_batch = batch_closed && (open_count != '0);
   assign clear_batches = ctrl.stop || ctrl.phase_start;
 
-  // BATCH STATE
+  assign batch_open = stage_valid_q ? !stage_last_q && (mid_batch_q || any_present) : mid_batch_q;
+  assign open_count = open_q + (TagW + 1)'(opens_batch);
+  assign mid_batch_d = batch_open && !clear_batches;
+  assign open_d = clear_batches ? '0 : open_count - (TagW + 1)'(closes_batch);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q      <= 1'b0;
       mid_batch_q <= 1'b0;
       open_q      <= '0;
       tag_q       <= '0;
     end else begin
-      live_q <= 1'b1;
+      mid_batch_q <= mid_batch_d;
+      open_q      <= open_d;
       if (clear_batches) begin
-        mid_batch_q <= 1'b0;
-        open_q      <= '0;
-        tag_q       <= '0;
-      end else begin
-        if (keep_beat && s_axis_tlast) begin
-          mid_batch_q <= 1'b0;
-          tag_q       <= tag_q + 1'b1;
-        end else if (keep_beat && any_present) begin
-          mid_batch_q <= 1'b1;
-        end
-        open_q <= open_q + (TagW + 1)'(opens_batch) - (TagW + 1)'(closes_batch);
+        tag_q <= '0;
+      end else if (stage_valid_q && stage_last_q) begin
+        tag_q <= tag_q + 1'b1;
       end
+    end
+  end
+
+  // NEXT TREADY
+  // Decided from ctrl_next and the state after the stage beat. The tlast of a
+  // beat taken in this cycle is still unknown, so in boundary such a beat
+  // holds tready low for one cycle, and against the batch limit it counts as
+  // one that may close its batch and let the next beat open another.
+  logic             next_mode_ok;
+  logic             next_batch_ok;
+  logic             next_open_ok;
+  logic             next_room_ok;
+  logic             pop;
+  logic [HeldW-1:0] held_left;  // held after this cycle's drop and pop
+
+  assign held_left = held_q - HeldW'(drop) - HeldW'(pop);
+
+  assign next_mode_ok = (ctrl_next.accept || ctrl_next.boundary) && !ctrl_next.stop &&
+      !ctrl_next.phase_start;
+  assign next_batch_ok = !ctrl_next.boundary || (mid_batch_d && !enter);
+  assign next_open_ok = enter ? (mid_batch_d ? open_d < MaxOpen : open_d < MaxOpen - 1'b1) :
+      (mid_batch_d || open_d < MaxOpen);
+  assign next_room_ok = enter ? held_left < FullCount - 1'b1 : held_left < FullCount;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ctrl_next.discard || (next_mode_ok && next_batch_ok && next_open_ok && next_room_ok);
     end
   end
 
@@ -147,73 +201,34 @@ module avh_ingress
     return count;
   endfunction
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      accepted_q      <= '0;
-      stream_errors_q <= '0;
-    end else begin
-      accepted_q      <= keep_beat ? lane_count(lane_present) : '0;
-      stream_errors_q <= keep_beat ? lane_count(lane_mixed) : '0;
-    end
-  end
+  assign accepted      = lane_count(lane_present);
+  assign stream_errors = lane_count(lane_mixed);
 
-  // INPUT REGISTER
-  logic               in_valid_q;
-  logic [  Lanes-1:0] in_present_q;
-  logic               in_last_q;
-  logic [   TagW-1:0] in_tag_q;
-  logic [StreamW-1:0] in_data_q;
+  // HASH LANES
   logic [StreamW-1:0] kept_data;
+  logic [  Lanes-1:0] hash_valid;
+  logic [  HashW-1:0] hash       [Lanes];
 
   // Absent and mixed lanes carry zero so that no unknown data enters the hash
   for (genvar i = 0; i < Lanes; i++) begin : g_mask
-    assign kept_data[i*TupleW+:TupleW] = lane_present[i] ? s_axis_tdata[i*TupleW+:TupleW] : '0;
+    assign kept_data[i*TupleW+:TupleW] = lane_present[i] ? stage_data_q[i*TupleW+:TupleW] : '0;
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-    end else begin
-      in_valid_q <= keep_beat;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (keep_beat) begin
-      in_present_q <= lane_present;
-      in_last_q    <= s_axis_tlast;
-      in_tag_q     <= tag_q;
-      in_data_q    <= kept_data;
-    end
-  end
-
-  // A beat with no tuple and no tlast ends here and gives its slot back
-  logic forward;
-  logic drop;
-
-  assign forward = in_valid_q && ((|in_present_q) || in_last_q);
-  assign drop    = in_valid_q && !forward;
-
-  // HASH LANES
-  logic [Lanes-1:0] hash_valid;
-  logic [HashW-1:0] hash[Lanes];
 
   for (genvar i = 0; i < Lanes; i++) begin : g_hash
     avh_hash_mix u_hash_mix (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (forward),
-        .in_key   (in_data_q[i*TupleW+:KeyW]),
+        .in_key   (kept_data[i*TupleW+:KeyW]),
         .out_valid(hash_valid[i]),
         .out_hash (hash[i])
     );
   end
 
   // OUTPUT QUEUE
-  // Tuple data is written when the beat leaves the input register and its hash
+  // Tuple data is written when the beat leaves the input stage and its hash
   // lands in the same slot HashStages cycles later. Only then is the beat visible.
   logic       commit;
-  logic       pop;
   beat_info_t info_q    [QueueDepth];
   beat_info_t read_info;
 
@@ -232,7 +247,7 @@ module avh_ingress
 
   always_ff @(posedge clk) begin
     if (forward) begin
-      info_q[alloc_ptr_q] <= '{last: in_last_q, tag: in_tag_q};
+      info_q[alloc_ptr_q] <= '{last: stage_last_q, tag: tag_q};
     end
   end
 
@@ -243,9 +258,9 @@ module avh_ingress
     always_ff @(posedge clk) begin
       if (forward) begin
         tuple_q[alloc_ptr_q] <= '{
-            valid: in_present_q[i],
-            payload: in_data_q[i*TupleW+KeyW+:PayloadW],
-            key: in_data_q[i*TupleW+:KeyW]
+            valid: lane_present[i],
+            payload: kept_data[i*TupleW+KeyW+:PayloadW],
+            key: kept_data[i*TupleW+:KeyW]
         };
       end
       if (commit) begin
@@ -297,22 +312,23 @@ module avh_ingress
         read_onehot_q <= {read_onehot_q[QueueDepth-2:0], read_onehot_q[QueueDepth-1]};
       end
       queued_q <= queued_q + HeldW'(commit) - HeldW'(pop);
-      held_q   <= held_q + HeldW'(keep_beat) - HeldW'(drop) - HeldW'(pop);
+      held_q   <= held_left + HeldW'(enter);
     end
   end
 
   // STATUS
-  assign mid_batch     = mid_batch_q;
-  assign open_batches  = open_q;
-  assign empty         = held_q == '0;
-  assign accepted      = accepted_q;
-  assign stream_errors = stream_errors_q;
+  // Control samples these with the beat in the stage already counted
+  assign mid_batch    = batch_open;
+  assign open_batches = open_count;
+  assign empty        = held_q == '0;
 
   // ASSERTIONS
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use
   /* verilator lint_off SYNCASYNCNET */
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  a_ctrl_next_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ctrl == $past(ctrl_next));
   a_out_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
   a_out_beat_stable :
@@ -325,6 +341,8 @@ module avh_ingress
   assert property (@(posedge clk) disable iff (!rst_n) (held_q == '0) |-> !(drop || pop));
   a_queued_within_held :
   assert property (@(posedge clk) disable iff (!rst_n) queued_q <= held_q);
+  a_stage_in_held :
+  assert property (@(posedge clk) disable iff (!rst_n) queued_q + HeldW'(stage_valid_q) <= held_q);
   a_commit_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> queued_q < FullCount);
   a_open_max :
@@ -335,15 +353,26 @@ module avh_ingress
   assert property (@(posedge clk) disable iff (!rst_n) (hash_valid == '0) || (hash_valid == '1));
   a_hash_after_forward :
   assert property (@(posedge clk) disable iff (!rst_n) forward |-> ##HashStages commit);
+  a_take_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enter |-> (ctrl.accept || ctrl.boundary) && !ctrl.stop && !ctrl.phase_start);
   a_nothing_taken_in_stop :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctrl.stop && !ctrl.discard |-> !s_axis_tready);
+  a_ready_in_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_next.discard |=> s_axis_tready);
+  // A beat taken in boundary finds its batch open and no beat ahead of it whose tlast is unknown
   a_boundary_mid_batch :
-  assert property (@(posedge clk) disable iff (!rst_n) keep_beat && ctrl.boundary |-> mid_batch_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enter && ctrl.boundary |-> mid_batch_q && !stage_valid_q);
+  a_boundary_no_open :
+  assert property (@(posedge clk) disable iff (!rst_n) enter && ctrl.boundary |=> !opens_batch);
   a_read_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(read_onehot_q));
   a_empty_queue_invalid :
   assert property (@(posedge clk) disable iff (!rst_n) empty |-> !out_valid);
+  a_empty_stage_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) empty |-> !stage_valid_q);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -38,6 +38,7 @@ module avh_control_props
 
   // CONTROL
   avh_ctrl_t  ctrl;
+  avh_ctrl_t  ctrl_next;
   logic       holding;
   logic       drain_held;
   logic       drain_quiet;
@@ -52,6 +53,7 @@ module avh_control_props
       .rst_n                (rst_n),
       .s_axil_req           (s_axil_req),
       .ctrl                 (ctrl),
+      .ctrl_next            (ctrl_next),
       .ingress_mid_batch    (ingress_mid_batch),
       .ingress_open_batches (ingress_open_batches),
       .ingress_empty        (ingress_empty),
@@ -105,6 +107,7 @@ module avh_control_props
   logic             boundary_q;
   logic             stop_idle_q;
   logic             drain_idle_q;
+  avh_ctrl_t        ctrl_next_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,6 +120,7 @@ module avh_control_props
       boundary_q      <= 1'b0;
       stop_idle_q     <= 1'b0;
       drain_idle_q    <= 1'b0;
+      ctrl_next_q     <= '0;
     end else begin
       closed_q        <= closed;
       stop_snap_q     <= {stop_snap_q[Quiet-2:0], stop_snap};
@@ -127,6 +131,7 @@ module avh_control_props
       boundary_q      <= ctrl.boundary;
       stop_idle_q     <= stop_idle;
       drain_idle_q    <= drain_idle;
+      ctrl_next_q     <= ctrl_next;
     end
   end
 
@@ -149,6 +154,10 @@ module avh_control_props
   p_drain_snapshot :
   assert property (@(posedge clk)
     !rst_n || !drain_done || (drain_snap_q[Quiet-1] && &boundary_kept_q));
+
+  // The ingress decides its tready from ctrl_next one cycle ahead of ctrl
+  p_ctrl_next :
+  assert property (@(posedge clk) !rst_n || (ctrl == ctrl_next_q));
 
   // INDUCTION HELPERS on the completion logic of control
   h_stop_state :

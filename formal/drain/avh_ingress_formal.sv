@@ -10,25 +10,26 @@ module avh_ingress_formal
     input  logic                   s_axis_tvalid,
     output logic                   s_axis_tready,
     input  avh_ctrl_t              ctrl,
+    input  avh_ctrl_t              ctrl_next,
     input  logic                   batch_closed,
     output logic                   out_valid,
     input  logic                   out_ready,
+    output logic                   mid_batch,
+    output logic [         TagW:0] open_batches,
     output logic                   empty,
 
-    output logic                  in_valid,    // input register
-    output logic                  drop,        // input register holds a beat with nothing in it
+    output logic                  in_valid,    // input stage
+    output logic                  drop,        // input stage holds a beat with nothing in it
     output logic [HashStages-1:0] hash_valid,  // hash pipeline of lane 0
     output logic [           3:0] queued,      // beats in the queue with their hash
     output logic [           3:0] held         // the count behind empty
 );
 
-  // Beat data, counts and batch state reach no property
+  // Beat data and tuple counts reach no property
   /* verilator lint_off UNUSEDSIGNAL */
   avh_beat_t       out_beat;
-  logic            mid_batch;
-  logic [TagW:0]   open_batches;
-  logic [     2:0] accepted;
-  logic [     2:0] stream_errors;
+  logic      [2:0] accepted;
+  logic      [2:0] stream_errors;
   /* verilator lint_on UNUSEDSIGNAL */
 
   avh_ingress #(
@@ -42,6 +43,7 @@ module avh_ingress_formal
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .ctrl         (ctrl),
+      .ctrl_next    (ctrl_next),
       .batch_closed (batch_closed),
       .out_valid    (out_valid),
       .out_beat     (out_beat),
@@ -53,7 +55,7 @@ module avh_ingress_formal
       .stream_errors(stream_errors)
   );
 
-  assign in_valid   = u_ingress.in_valid_q;
+  assign in_valid   = u_ingress.stage_valid_q;
   assign drop       = u_ingress.drop;
   assign hash_valid = u_ingress.g_hash[0].u_hash_mix.valid_q;
   assign queued     = 4'(u_ingress.queued_q);

@@ -85,6 +85,7 @@ module tb_ingress;
   logic                        s_axis_tvalid;
   logic                        s_axis_tready;
   avh_ctrl_t                   ctrl;
+  avh_ctrl_t                   ctrl_next;
   logic                        batch_closed;
   logic                        out_valid;
   avh_beat_t                   out_beat;
@@ -106,6 +107,7 @@ module tb_ingress;
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .ctrl         (ctrl),
+      .ctrl_next    (ctrl_next),
       .batch_closed (batch_closed),
       .out_valid    (out_valid),
       .out_beat     (out_beat),
@@ -116,6 +118,15 @@ module tb_ingress;
       .accepted     (accepted),
       .stream_errors(stream_errors)
   );
+
+  // Control's ctrl register: the sequences below drive its next state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl <= '0;
+    end else begin
+      ctrl <= ctrl_next;
+    end
+  end
 
   // STIMULUS KNOBS (percentages)
   int unsigned            p_valid = 0;
@@ -423,18 +434,18 @@ module tb_ingress;
   // SEQUENCE HELPERS
   task automatic set_mode(input bit accept, input bit boundary, input bit discard, input bit stop);
     @(negedge clk);
-    ctrl.accept      = accept;
-    ctrl.boundary    = boundary;
-    ctrl.discard     = discard;
-    ctrl.stop        = stop;
-    ctrl.phase_start = 1'b0;
+    ctrl_next.accept      = accept;
+    ctrl_next.boundary    = boundary;
+    ctrl_next.discard     = discard;
+    ctrl_next.stop        = stop;
+    ctrl_next.phase_start = 1'b0;
   endtask
 
   task automatic pulse_phase_start();
     @(negedge clk);
-    ctrl.phase_start = 1'b1;
+    ctrl_next.phase_start = 1'b1;
     @(negedge clk);
-    ctrl.phase_start = 1'b0;
+    ctrl_next.phase_start = 1'b0;
   endtask
 
   task automatic wait_drained(input int unsigned limit);
@@ -597,21 +608,21 @@ module tb_ingress;
     // A falling edge on rst_n, also from a random two-state start
     rst_n = 1'b1;
     #0;
-    rst_n         = 1'b0;
-    s_axis_tvalid = 1'b0;
-    s_axis_tdata  = '0;
-    s_axis_tkeep  = '0;
-    s_axis_tlast  = 1'b0;
-    ctrl          = '0;
-    batch_closed  = 1'b0;
-    out_ready     = 1'b1;
-    taken         = 1'b0;
-    vector_index  = 0;
-    epoch         = 0;
+    rst_n            = 1'b0;
+    s_axis_tvalid    = 1'b0;
+    s_axis_tdata     = '0;
+    s_axis_tkeep     = '0;
+    s_axis_tlast     = 1'b0;
+    ctrl_next        = '0;
+    batch_closed     = 1'b0;
+    out_ready        = 1'b1;
+    taken            = 1'b0;
+    vector_index     = 0;
+    epoch            = 0;
 
     // Source valid during reset and in the first cycles after it
-    p_valid       = 100;
-    ctrl.accept   = 1'b1;
+    p_valid          = 100;
+    ctrl_next.accept = 1'b1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
