@@ -69,7 +69,7 @@ module avh_ingress
   logic                   mid_batch_q;
   logic [         TagW:0] open_q;
   logic [       TagW-1:0] tag_q;
-  logic [      HeldW-1:0] held_q;  // beats in the input stage, hash pipeline and queue
+  logic [      HeldW-1:0] held_q;  // beats in the hash pipeline and queue
   logic [      HeldW-1:0] queued_q;  // beats in the queue with their hash
   logic [       PtrW-1:0] alloc_ptr_q;
   logic [       PtrW-1:0] commit_ptr_q;
@@ -125,7 +125,6 @@ module avh_ingress
 
   // BATCH STATE
   logic          forward;
-  logic          drop;
   logic          opens_batch;
   logic          closes_batch;
   logic          clear_batches;
@@ -134,9 +133,8 @@ module avh_ingress
   logic          mid_batch_d;
   logic [TagW:0] open_d;
 
-  // A beat with no tuple and no tlast ends here and gives its slot back
+  // A beat with no tuple and no tlast ends in the stage
   assign forward = stage_valid_q && (any_present || stage_last_q);
-  assign drop = stage_valid_q && !forward;
   assign opens_batch = forward && !mid_batch_q;
   assign closes_batch = batch_closed && (open_count != '0);
   assign clear_batches = ctrl.stop || ctrl.phase_start;
@@ -172,16 +170,18 @@ module avh_ingress
   logic             next_open_ok;
   logic             next_room_ok;
   logic             pop;
-  logic [HeldW-1:0] held_left;  // held after this cycle's drop and pop
+  logic [HeldW-1:0] held_d;
 
-  assign held_left = held_q - HeldW'(drop) - HeldW'(pop);
+  assign held_d = held_q + HeldW'(forward) - HeldW'(pop);
 
   assign next_mode_ok = (ctrl_next.accept || ctrl_next.boundary) && !ctrl_next.stop &&
       !ctrl_next.phase_start;
   assign next_batch_ok = !ctrl_next.boundary || (mid_batch_d && !enter);
   assign next_open_ok = enter ? (mid_batch_d ? open_d < MaxOpen : open_d < MaxOpen - 1'b1) :
       (mid_batch_d || open_d < MaxOpen);
-  assign next_room_ok = enter ? held_left < FullCount - 1'b1 : held_left < FullCount;
+  // held_d already holds the stage beat unless it is dropped, so the room
+  // check adds only a beat taken in this cycle
+  assign next_room_ok = enter ? held_d < FullCount - 1'b1 : held_d < FullCount;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,7 +312,7 @@ module avh_ingress
         read_onehot_q <= {read_onehot_q[QueueDepth-2:0], read_onehot_q[QueueDepth-1]};
       end
       queued_q <= queued_q + HeldW'(commit) - HeldW'(pop);
-      held_q   <= held_left + HeldW'(enter);
+      held_q   <= held_d;
     end
   end
 
@@ -320,7 +320,7 @@ module avh_ingress
   // Control samples these with the beat in the stage already counted
   assign mid_batch    = batch_open;
   assign open_batches = open_count;
-  assign empty        = held_q == '0;
+  assign empty        = !stage_valid_q && held_q == '0;
 
   // ASSERTIONS
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use
@@ -336,13 +336,11 @@ module avh_ingress
       out_beat
   ));
   a_held_max :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q <= FullCount);
+  assert property (@(posedge clk) disable iff (!rst_n) held_q + HeldW'(stage_valid_q) <= FullCount);
   a_held_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (held_q == '0) |-> !(drop || pop));
+  assert property (@(posedge clk) disable iff (!rst_n) (held_q == '0) |-> !pop);
   a_queued_within_held :
   assert property (@(posedge clk) disable iff (!rst_n) queued_q <= held_q);
-  a_stage_in_held :
-  assert property (@(posedge clk) disable iff (!rst_n) queued_q + HeldW'(stage_valid_q) <= held_q);
   a_commit_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> queued_q < FullCount);
   a_open_max :
@@ -371,8 +369,6 @@ module avh_ingress
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(read_onehot_q));
   a_empty_queue_invalid :
   assert property (@(posedge clk) disable iff (!rst_n) empty |-> !out_valid);
-  a_empty_stage_invalid :
-  assert property (@(posedge clk) disable iff (!rst_n) empty |-> !stage_valid_q);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

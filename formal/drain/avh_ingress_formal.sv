@@ -22,7 +22,7 @@ module avh_ingress_formal
     output logic                  drop,        // input stage holds a beat with nothing in it
     output logic [HashStages-1:0] hash_valid,  // hash pipeline of lane 0
     output logic [           3:0] queued,      // beats in the queue with their hash
-    output logic [           3:0] held         // the count behind empty
+    output logic [           3:0] held         // beats in the hash pipeline and queue
 );
 
   // Beat data and tuple counts reach no property
@@ -56,7 +56,7 @@ module avh_ingress_formal
   );
 
   assign in_valid   = u_ingress.stage_valid_q;
-  assign drop       = u_ingress.drop;
+  assign drop       = u_ingress.stage_valid_q && !u_ingress.forward;
   assign hash_valid = u_ingress.g_hash[0].u_hash_mix.valid_q;
   assign queued     = 4'(u_ingress.queued_q);
   assign held       = 4'(u_ingress.held_q);

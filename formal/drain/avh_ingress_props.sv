@@ -156,7 +156,7 @@ module avh_ingress_props
   assert property (@(posedge clk) !rst_n || (held_q == stages));
   h_unit_held :
   assert property (@(posedge clk)
-    !rst_n || (32'(held) == 32'(in_valid) + $countones(hash_valid) + 32'(queued)));
+    !rst_n || (32'(held) == $countones(hash_valid) + 32'(queued)));
 
   c_full :
   cover property (@(posedge clk) rst_n && (held_q == HeldW'(3)) && empty == 1'b0);
