@@ -25,8 +25,8 @@ directly.
 Port registers
 --------------
 
-The memory ports, the register port and the result stream are registered, so
-their input and output delays meet only flops.
+Every port is registered, so its input and output delays meet only flops and
+their handshake logic.
 
 - ``avh_reg_slice`` is a two-entry skid register with ``in_ready`` from its
   own flop, low in reset and rising at the first edge after release. The input
@@ -36,14 +36,11 @@ their input and output delays meet only flops.
 - ``avh_axi_slice`` puts one slice on each of the five channels of a memory
   port, between the port mux and ``m_axi[c]``. ``avh_lite_slice`` does the
   same for ``s_axil`` in front of the register file.
-- ``s_axis`` has no slice. A beat is accepted at its handshake, and drains,
-  stops and the limit of 16 open batches are defined by that acceptance. A
-  skid register would take up to two beats that the ingress cannot accept
-  yet, and a drain could then end with them inside, so they would join the
-  next phase. A registered ``s_axis_tready`` would have to be decided one
-  cycle ahead, from the next control state and from the batch state after
-  the beat of the current cycle, so the port inputs would still reach logic
-  ahead of that flop.
+- ``s_axis`` enters the ingress's input stage, and ``s_axis_tready`` leaves
+  its own flop (see `Ingress and hash`_). A plain slice in front of the
+  ingress was tried and dropped. It takes a beat before the ingress has
+  decided on it, so a beat of a new batch sat in the slice while a drain
+  completed, and the top-level test ``review_stale_close`` failed.
 - ``m_axis`` already leaves the collector's output register. ``m_axis_tready``
   goes only to the enables of that register and its skid entry and to two
   flops that hold ``batch_closed`` and ``emitted`` for one cycle.
@@ -56,7 +53,9 @@ synchronized release.
 Control to datapath
 -------------------
 
-Control drives one ``avh_ctrl_t`` to every unit.
+Control drives one ``avh_ctrl_t`` to every unit. The ingress also gets
+``ctrl_next``, the value that ``ctrl`` takes at the next edge, from which it
+decides its registered ``s_axis_tready``.
 
 - ``phase`` names the engine that owns the channels: ``PhaseBuild`` in the
   clear, build and drain-after-build states, ``PhaseProbe`` in the probe state
@@ -78,9 +77,10 @@ Control drives one ``avh_ctrl_t`` to every unit.
 Ingress and hash
 ----------------
 
-The ingress registers the input beat, checks ``tkeep`` per lane, tags the beat
-with its batch (a 4-bit counter advanced on every ``tlast``) and runs four hash
-lanes. A lane takes six stages, three for each constant multiply:
+The ingress takes the input beat into its input stage, checks ``tkeep`` per
+lane, tags the beat with its batch (a 4-bit counter advanced on every
+``tlast``) and runs four hash lanes. A lane takes six stages, three for each
+constant multiply:
 
 - Stage 1 (4) forms the product as shifted copies of its operand, one for each
   nonzero digit of the multiplier in non-adjacent signed-digit form. A
@@ -100,12 +100,64 @@ slow corner, because the slowest 16x16 constant multiply between two registers
 already takes longer than one stage, so the signed-digit form is kept.
 
 The hash pipeline never stalls. A beat is taken only when the output queue has
-room for it counting every beat in the pipeline, so the hash has no path to
-``s_axis_tready``. The output queue is held as four per-lane flop arrays.
+room for it counting every beat in the input stage and the pipeline, so the
+hash has no path to ``s_axis_tready``. The queue has ten slots, held as four
+per-lane flop arrays.
 
 Open batches are counted from the first accepted beat of a batch until
 ``batch_closed`` from the collector. A beat that would open a seventeenth is
-held. Beats with no tuple and no ``tlast`` are taken and dropped.
+held. Beats with no tuple and no ``tlast`` are taken and dropped in the input
+stage.
+
+Input stage
+~~~~~~~~~~~
+
+The input stage loads ``tdata``, ``tkeep`` and ``tlast`` whenever
+``s_axis_tready`` is high, with no logic ahead of its flops, and marks the beat
+valid if it was taken outside the stopped state. The stage never waits. Every
+beat it takes is already accepted, and in the next cycle the beat is checked,
+tagged and written to the hash and the output queue, or dropped. The stage is
+the ingress's only input register, so a beat reaches the hash in the cycle
+after its handshake.
+
+``s_axis_tready`` is therefore decided one cycle ahead, from ``ctrl_next`` and
+from the batch state with the staged beat counted (``mid_batch_d``,
+``open_d``). A decision from ``ctrl`` would come a cycle late and take a beat
+in the first cycle of a stop or a drain, or after a resume. The ``tlast`` of a
+beat taken in the deciding cycle is not yet known, so that beat is assumed both
+to end its batch and not to end it.
+
+.. list-table:: ``s_axis_tready`` in the next cycle
+   :header-rows: 1
+
+   * - ``ctrl_next``
+     - ``s_axis_tready``
+   * - ``discard``
+     - high
+   * - ``stop`` or ``phase_start``
+     - low
+   * - ``accept`` without ``boundary``
+     - high if the queue has room and the batch limit allows
+   * - ``boundary``
+     - high if a batch is partly accepted, no beat is taken in the deciding
+       cycle, and the queue has room
+   * - none of these
+     - low
+
+The queue has room when the stage, the hash pipeline and the queue hold fewer
+than ten beats after the deciding cycle, a beat taken in it included. The
+batch limit allows a beat while fewer than 16 batches are open, or while a
+batch is partly accepted. With a beat taken in the deciding cycle, fewer than
+16 must be open if that beat is inside a batch and fewer than 15 if it is not,
+because it may open one batch and end it.
+
+In accept mode the input therefore takes one beat per cycle. Under the
+boundary the rest of a batch is taken at most every other cycle.
+
+``empty`` needs the stage's valid bit low and a zero count of the hash
+pipeline and queue, with no flop of its own. ``mid_batch`` and
+``open_batches`` include the staged beat as well, so control's snapshot counts
+a beat in the stage.
 
 Probe predicate
 ---------------
@@ -330,8 +382,9 @@ idle term without a flop of its own, or the snapshot would mix two cycles.
    * - unit
      - idle when
    * - ingress
-     - no beat in the input register, hash pipeline or output queue
-       (``held_q`` counts from the accepting handshake)
+     - no beat in the input stage, hash pipeline or output queue (the stage
+       shows a beat from its handshake, ``held_q`` from the edge where it
+       leaves the stage)
    * - predicate
      - the output skid register is empty
    * - Bloom unit

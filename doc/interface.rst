@@ -152,6 +152,18 @@ With 16 batches open, a beat that opens another is therefore taken two cycles
 after the handshake of an end marker at the earliest. In the stopped
 state (see `Stops`_) ``s_axis_tready`` is high and every beat is discarded.
 
+``s_axis_tready`` leaves a flop and is decided one cycle ahead, before the
+``tlast`` of a beat taken in the current cycle is known. In the cycle after a
+handshake it is also low in two cases:
+
+- During a drain. The rest of a partly accepted batch is therefore taken at
+  most every other cycle.
+- When 16 batches are open counting the beat just taken, also if that beat did
+  not end its batch. A beat with no tuple and no ``tlast`` taken outside a
+  batch counts here as opening one.
+
+Otherwise the input takes one beat per cycle.
+
 Hash
 ----
 
@@ -826,16 +838,12 @@ reset and are never read before being written.
 Registered ports
 ----------------
 
-Every port except ``clk``, ``rst_n`` and ``s_axis`` starts or ends at a flop
-inside the block. An input passes only the handshake logic of the register
+Every port except ``clk`` and ``rst_n`` starts or ends at a flop inside the
+block. An input passes only the handshake logic of the register
 it reaches (its enables, data select and valid and ready bits), and an output
 leaves a flop with no logic after it (one flop may drive several port bits,
 as a ``tkeep`` bit does for its 16 bytes). The registered ports pass one
-transfer per cycle.
-
-``s_axis`` is not registered. A beat is accepted in the cycle of its
-handshake, so ``s_axis_tready`` is driven through logic and the input reaches
-logic before a flop.
+transfer per cycle, ``s_axis`` outside the cases given under `Tuple input`_.
 
 .. list-table::
    :header-rows: 1
@@ -843,6 +851,9 @@ logic before a flop.
    * - port
      - register at the port
      - added latency
+   * - ``s_axis``
+     - input stage loaded while ``tready`` is high, ``tready`` from its own flop
+     - none
    * - ``m_axis``
      - output register with a skid entry, ``tready`` goes to flops only
      - none
