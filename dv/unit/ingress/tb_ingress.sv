@@ -141,8 +141,8 @@ module tb_ingress;
   bit                     spurious_close = 1'b0;
 
   // REFERENCE MODEL STATE
-  exp_beat_t              expected                                                  [$];
-  close_t                 closes                                                    [$];
+  exp_beat_t              expected                                                      [$];
+  close_t                 closes                                                        [$];
   bit                     m_live;
   bit                     m_mid;
   int unsigned            m_open;
@@ -151,6 +151,10 @@ module tb_ingress;
   int unsigned            m_accepted_prev;
   int unsigned            m_errors_prev;
   bit                     taken;
+  bit                     took_prev;  // a beat was kept in the previous cycle
+  bit                     bare_prev;  // ... with no tuple and no tlast, outside a batch
+  int unsigned            boundary_offered;
+  int unsigned            boundary_taken;
   bit                     out_pending;
   avh_beat_t              out_prev;
 
@@ -167,6 +171,8 @@ module tb_ingress;
   int unsigned            cov_spurious;
   int unsigned            cov_back_pressure;
   int unsigned            cov_vectors;
+  int unsigned            cov_edge_boundary;
+  int unsigned            cov_edge_stop;
 
   function automatic int unsigned roll();
     return $urandom_range(99);
@@ -237,6 +243,7 @@ module tb_ingress;
         if (s_axis_tready !== 1'b0) fail("s_axis_tready high in reset");
         if (out_valid !== 1'b0) fail("out_valid high in reset");
         m_live          = 1'b0;
+        took_prev       = 1'b0;
         m_mid           = 1'b0;
         m_open          = 0;
         m_tag           = '0;
@@ -285,12 +292,26 @@ module tb_ingress;
       if (!m_mid && m_open >= MaxOpenBatches) fail("s_axis_tready would open a 17th batch");
     end
     if (ctrl.discard && m_live && !s_axis_tready) fail("s_axis_tready low in discard");
+
+    // tready is decided a cycle ahead, without the tlast of the beat just taken
+    if (s_axis_tready && !ctrl.discard && took_prev) begin
+      if (ctrl.boundary) fail("s_axis_tready in boundary right after a handshake");
+      if (m_open >= MaxOpenBatches || (bare_prev && m_open >= MaxOpenBatches - 1)) begin
+        fail($sformatf("s_axis_tready right after a handshake with %0d batches open", m_open));
+      end
+    end
+    if (ctrl.boundary && !ctrl.discard && m_mid && s_axis_tvalid) boundary_offered++;
+    if (handshake && ctrl.boundary && !ctrl.discard) boundary_taken++;
+    if (handshake && !ctrl.discard && !ctrl.boundary && ctrl_next.boundary) cov_edge_boundary++;
+    if (handshake && !ctrl.discard && ctrl_next.stop) cov_edge_stop++;
     if (s_axis_tvalid && !s_axis_tready && ctrl.accept && !ctrl.boundary && !ctrl.stop &&
         !ctrl.discard && !m_mid && m_open == MaxOpenBatches) begin
       cov_hold16++;
     end
 
     opens = 1'b0;
+    bare_prev = 1'b0;
+    took_prev = handshake && !ctrl.discard;
     if (handshake && ctrl.discard) cov_discard_take++;
     if (handshake && !ctrl.discard) begin
       present = 0;
@@ -319,6 +340,7 @@ module tb_ingress;
         if (present == 0) cov_bare_close++;
       end else begin
         cov_empty_drop++;
+        bare_prev = !m_mid;
       end
     end
 
@@ -509,11 +531,18 @@ module tb_ingress;
     end
     p_last = 20;
     set_mode(1'b0, 1'b1, 1'b0, 1'b0);
-    waited = 0;
+    @(negedge clk);
+    boundary_offered = 0;
+    boundary_taken   = 0;
+    waited           = 0;
     while (m_mid) begin
       @(negedge clk);
       waited++;
       if (waited > 1000) fail("boundary batch did not finish");
+    end
+    // Under the boundary a taken beat holds tready low for one cycle
+    if (2 * boundary_taken + 1 < boundary_offered) begin
+      fail($sformatf("boundary took %0d of %0d offered beats", boundary_taken, boundary_offered));
     end
     repeat (50) @(negedge clk);
   endtask
@@ -635,6 +664,12 @@ module tb_ingress;
     episode_hold16();
     episode_boundary_directed();
     episode_discard();
+
+    // Full-rate input up to the stop
+    p_valid = 100;
+    p_ready = 100;
+    set_mode(1'b1, 1'b0, 1'b0, 1'b0);
+    repeat (20) @(negedge clk);
     episode_stop();
     episode_reset();
 
@@ -663,6 +698,8 @@ module tb_ingress;
     if (cov_discard_take == 0) fail("nothing discarded");
     if (cov_back_pressure == 0) fail("no back pressure");
     if (cov_vectors == 0) fail("no test vector hashed");
+    if (cov_edge_boundary == 0) fail("no beat taken in the last cycle before a boundary");
+    if (cov_edge_stop == 0) fail("no beat taken in the last cycle before a stop");
     $display("tb_ingress: %0d beats out, %0d mixed lanes, %0d hold cycles, %0d vectors",
              cov_beats_out, cov_mixed, cov_hold16, cov_vectors);
     $display("PASS tb_ingress");
