@@ -28,8 +28,7 @@ module avh_ingress
     output logic [   2:0] stream_errors
 );
 
-  // The ingress has no build option and does not look at the phase. Accept
-  // and boundary act through ctrl_next and are read from ctrl by assertions only.
+  // The ingress has no build option and does not look at the phase
   /* verilator lint_off UNUSEDSIGNAL */
   avh_cfg_t   unused_cfg;
   avh_phase_e unused_phase;
@@ -76,8 +75,8 @@ module avh_ingress
   logic [ QueueDepth-1:0] read_onehot_q;
 
   // INPUT STAGE
-  // The stage never waits: a beat is taken only when the rules of its cycle
-  // allow it and a queue slot is free, so it always moves on in the next cycle.
+  // A beat is taken only when the rules of its cycle allow it and a queue slot
+  // is free, so the stage never waits.
   logic                   stage_valid_q;
   logic                   stage_last_q;
   logic [StreamKeepW-1:0] stage_keep_q;
@@ -107,8 +106,8 @@ module avh_ingress
   end
 
   // TKEEP CHECK
-  // The stage loads whenever tready is high, so its contents count only with
-  // stage_valid_q, which also keeps unknown bytes of absent lanes out.
+  // The stage loads whenever tready is high, so its fields count only with
+  // stage_valid_q
   logic [Lanes-1:0] lane_present;
   logic [Lanes-1:0] lane_mixed;
   logic             any_present;
