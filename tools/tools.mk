@@ -27,9 +27,19 @@ SIM_RUN = $(POPPY) sim -F $(1) --top $(2) --seed $(3) \
 # at once, so each simulates on SIM_THREADS threads. Poppy's default, eight
 # threads on eight cores, took more CPU time and more wall time than one, on a
 # machine already busy with other runs.
+# Poppy also compiles and writes output on helper threads beside the
+# simulation, up to --build-threads of them. The default spent three times the
+# CPU time of none on hot_key and abort_sweep. The long throughput runs were
+# slower with none than with one, so SIM_TEMPLATE_LONG keeps one.
+# {cache} is a folder shared by the tests of one configuration, so that
+# they compile it once. The script names it after the sources.
 SIM_THREADS ?= 1
-SIM_TEMPLATE = $(POPPY) sim --threads $(SIM_THREADS) -F {flist} --top {top} --seed {seed} \
-  {defines} {args} {extra}
+SIM_BUILD_THREADS ?= 0
+SIM_LONG_BUILD_THREADS ?= 1
+SIM_TEMPLATE = $(POPPY) sim --threads $(SIM_THREADS) --build-threads $(SIM_BUILD_THREADS) \
+  --cache {cache} -F {flist} --top {top} --seed {seed} {defines} {args} {extra}
+SIM_TEMPLATE_LONG = $(POPPY) sim --threads $(SIM_THREADS) --build-threads $(SIM_LONG_BUILD_THREADS) \
+  --cache {cache} -F {flist} --top {top} --seed {seed} {defines} {args} {extra}
 
 # Compile and elaborate only, with the same fields, to tell a build error from
 # a failing test.
