@@ -58,20 +58,26 @@ elab:
 	done
 
 # TESTS
-# The tests matching TEST_FIRST start first, in that order, because they run
-# longest.
-TEST_FIRST ?= perf_ stop_offsets probe_err_count stress_random bloom_anti_flood error_random abort_sweep abort_ready_low
+# The longest tests start first: by the CPU times of the last run in
+# $(BUILD)/test when it ran them all, else those matching TEST_FIRST, in that
+# order. The tests of one configuration share a compile cache in SIM_CACHE,
+# whose folder names change with every source file.
+TEST_FIRST ?= perf_ stress_random bloom_anti_flood error_random stop_offsets probe_err_count abort_sweep \
+  bloom_stale abort_ready_low hot_key reset_phases
+# The tests matching TEST_LONG run with SIM_TEMPLATE_LONG.
+TEST_LONG ?= ^perf_
+SIM_CACHE ?= $(BUILD)/sim-cache
+REGRESS = python3 dv/regress.py --list dv/tests/regress.list --out $(BUILD)/test \
+  --jobs $(JOBS) --template '$(SIM_TEMPLATE)' --first '$(TEST_FIRST)' --cache $(SIM_CACHE) \
+  --long '$(TEST_LONG)' --long-template '$(SIM_TEMPLATE_LONG)' \
+  --randinit-template '$(call SIM_RANDOM_INIT,{module},{seed})'
 
 test:
 	@mkdir -p $(BUILD)/test
-	python3 dv/regress.py --list dv/tests/regress.list --out $(BUILD)/test \
-	  --jobs $(JOBS) --template '$(SIM_TEMPLATE)' --first '$(TEST_FIRST)' \
-	  --randinit-template '$(call SIM_RANDOM_INIT,{module},{seed})'
+	$(REGRESS)
 
 test-quick:
 	@mkdir -p $(BUILD)/test
-	python3 dv/regress.py --list dv/tests/regress.list --out $(BUILD)/test \
-	  --jobs $(JOBS) --template '$(SIM_TEMPLATE)' --only '$(ONLY)' --first '$(TEST_FIRST)' \
-	  --randinit-template '$(call SIM_RANDOM_INIT,{module},{seed})'
+	$(REGRESS) --only '$(ONLY)'
 
 ci: lint elab test

@@ -231,6 +231,9 @@ def main():
     parser.add_argument("--randinit-template", default="")
     parser.add_argument("--first", default="",
                         help="name patterns, separated by spaces, of the tests to start first, in that order")
+    parser.add_argument("--long", default="",
+                        help="name pattern of the long tests, which run with --long-template")
+    parser.add_argument("--long-template", default="")
     parser.add_argument("--cache", default="",
                         help="folder of the shared compile caches, one per configuration; "
                              "without it every test compiles on its own")
@@ -245,13 +248,16 @@ def main():
     times_path = os.path.join(options.out, "cpu-times.txt")
     recorded = read_times(times_path)
     tests = order(tests, options.first.split(), recorded)
+    for test in tests:
+        is_long = options.long and options.long_template and re.search(options.long, test["name"])
+        test["template"] = options.long_template if is_long else options.template
     start = time.time()
 
     caches = {}
     if options.cache:
         digests = {}
         for test in tests:
-            caches[id(test)] = cache_folder(options.cache, test, options.template, digests)
+            caches[id(test)] = cache_folder(options.cache, test, test["template"], digests)
         prune_caches(options.cache, caches.values())
         for folder in caches.values():
             os.makedirs(folder, exist_ok=True)
@@ -259,7 +265,7 @@ def main():
     failed = known = passed = 0
     cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        futures = [pool.submit(run_one, test, options.template, options.out, options.timeout,
+        futures = [pool.submit(run_one, test, test["template"], options.out, options.timeout,
                                options.randinit_template, caches.get(id(test)))
                    for test in tests]
         for future in concurrent.futures.as_completed(futures):
