@@ -97,14 +97,33 @@ and a missed target fails its test.
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
 | probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.927 |
 
-`make test` runs 122 test runs over both builds. `.ci/run` took 58 minutes on this
+`make test` runs 122 test runs over both builds, as many at once as there
+are cores, the longest first. Each test simulates on one thread. The
+functional tests run without the simulator's helper build threads and the
+throughput tests with one, and the tests of one configuration (top, defines
+and parameters) share one compile cache in `build/sim-cache`. A cache folder
+is named after a hash of the configuration and of every source file it can
+read, so an edited file always compiles afresh, and the folders of older
+sources are removed at the start of the run. Each test line gives its wall
+and CPU time, and the CPU times of a full run in `build/test/cpu-times.txt`
+order the next one (`TEST_FIRST` orders a first run). With these settings
+`make test-quick ONLY=^hot_key$ JOBS=1` took 142 s of CPU time for both
+builds, against 314 s with eight helper threads (`SIM_BUILD_THREADS=8`), on
+a machine loaded by other jobs. The whole of `make test` has not been rerun
+with these settings. From single runs of some tests we expect about half of
+the CPU time of the earlier settings, which ran 2,869 s of wall time with six
+jobs beside `make -j2 formal` in the last timed `.ci/run`.
+
+`.ci/run` runs `make test` with one job per core at a lower priority
+than the formal proofs, which take two cores at the start. It has not been
+timed with these changes. An earlier full run took 58 minutes on this
 8-core machine, limited to six of its cores and shared with layout,
 equivalence and formal runs on the other two (lint 45 s, `make test` with four
 jobs 2,232 s, `make coverage` 1,068 s, `make mutants` 152 s). That run
 failed on a stub of the register bench, on a collector check in one
 collector bench, and on three formal harnesses that did not yet read the
 registered ports. These were fixed afterwards and their targets rerun alone,
-so it is not a passing run of the final tree. `.ci/run` has not been timed on an idle machine.
+so it is not a passing run of the final tree.
 
 Coverage from `make coverage`: 99.8% of RTL lines and 98.9% of RTL
 branches (Verilator's line and if/else arm points) over the functional
