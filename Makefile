@@ -58,9 +58,9 @@ elab:
 	done
 
 # TESTS
-# The longest tests start first: by the CPU times of the last run in
-# $(BUILD)/test when it ran them all, else those matching TEST_FIRST, in that
-# order. The tests of one configuration share a compile cache in SIM_CACHE,
+# The longest tests start first: by the CPU times recorded in $(BUILD)/test
+# when there is one for every selected test, else those matching TEST_FIRST,
+# in that order. The tests of one configuration share a compile cache in SIM_CACHE,
 # whose folder names change with every source file.
 TEST_FIRST ?= perf_ stress_random bloom_anti_flood error_random stop_offsets probe_err_count abort_sweep \
   bloom_stale abort_ready_low hot_key reset_phases
