@@ -109,8 +109,11 @@ and CPU time, and the CPU times of a full run in `build/test/cpu-times.txt`
 order the next one (`TEST_FIRST` orders a first run). With these settings
 `make test-quick ONLY=^hot_key$ JOBS=1` took 142 s of CPU time for both
 builds, against 314 s with eight helper threads (`SIM_BUILD_THREADS=8`), on
-a machine loaded by other jobs. The whole of `make test` has not been rerun
-with these settings. From single runs of some tests we expect about half of
+a machine loaded by other jobs. On the same machine `make test-quick`
+took 311 s of CPU time for `perf_probe`, with the same 3.935 tuples per
+cycle, and 133 s and 238 s for `stress_random_3` on the two builds. In the
+last timed `make test` these three runs took 782 s, 287 s and 884 s of wall
+time. The whole of `make test` has not been rerun with these settings. From single runs of some tests we expect about half of
 the CPU time of the earlier settings, which ran 2,869 s of wall time with six
 jobs beside `make -j2 formal` in the last timed `.ci/run`.
 
