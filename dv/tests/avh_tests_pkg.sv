@@ -40,6 +40,8 @@ package avh_tests_pkg;
   `include "avh_test_review_double_abort.svh"
   `include "avh_test_probe_err_count.svh"
   `include "avh_test_stop_offsets.svh"
+  `include "avh_test_build_stop_offsets.svh"
+  `include "avh_test_input_pressure.svh"
 
   function automatic avh_test_base avh_create_test(string name, avh_tb_env env);
     avh_test_smoke         smoke;
@@ -77,6 +79,8 @@ package avh_tests_pkg;
     avh_test_review_double_abort review_double_abort;
     avh_test_probe_err_count probe_err_count;
     avh_test_stop_offsets stop_offsets;
+    avh_test_build_stop_offsets build_stop_offsets;
+    avh_test_input_pressure input_pressure;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -209,6 +213,14 @@ package avh_tests_pkg;
       "stop_offsets": begin
         stop_offsets = new(env);
         return stop_offsets;
+      end
+      "build_stop_offsets": begin
+        build_stop_offsets = new(env);
+        return build_stop_offsets;
+      end
+      "input_pressure": begin
+        input_pressure = new(env);
+        return input_pressure;
       end
       "stress_random": begin
         stress_random = new(env);
