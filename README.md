@@ -131,7 +131,8 @@ so it is not a passing run of the final tree.
 Coverage from `make coverage`: 99.8% of RTL lines and 98.9% of RTL
 branches (Verilator's line and if/else arm points) over the functional
 top-level and unit tests, with assertion code and one constant function
-excluded as listed in `dv/coverage_waivers.txt`. All 62 cover points of
+excluded as listed in `dv/coverage_waivers.txt`, measured before
+`build_stop_offsets` and `input_pressure` were added. All 62 cover points of
 the test plan are hit. The coverage builds took 521 s and the runs 542 s in
 the run above.
 
@@ -296,9 +297,20 @@ deliberately faulty variant fails on its named property.
 - The probe buffer's matched-flag bypasses fire only in inner joins, where
   the flag does not change the output, so only assertions check them. The
   next-cycle read is hit twice in the directed sweep of `tb_probe_engine`.
-- `stop_offsets` aborts a probe at every offset from 0 to 79 cycles after
-  the last beat, but an abort during the build is swept at random points
-  only (`abort_sweep`).
+- The stop sweeps run one table shape each at a fixed memory latency of 4.
+  `stop_offsets` aborts a probe at every offset from 0 to 79 cycles after
+  the last beat, and `build_stop_offsets` aborts a build at every offset
+  from 0 to 87, past the offset (78 with its seed) from which every end
+  marker had been taken before the abort. Other latencies see aborts only
+  at random points (`abort_sweep`, `stress_random`).
+- `input_pressure` sees when a command takes effect only through its write
+  and the write response. A beat taken in the cycle in which the response
+  is seen counts as taken before the command, so a design that took one
+  beat past a batch boundary in exactly that cycle would pass. A drain into
+  the probe phase at a swept point is run for count-only joins only,
+  because the build beats left at the input become probe batches whose
+  records could not be charged to a batch. Record joins drain into the
+  probe phase with the source quiet.
 - In an anti join with the Bloom filter on, walk records get at least one
   output slot in three while filter-absent records wait. The specification
   gives no latency bound. With `bloom_anti_flood` at `+FLOOD=16384` (one
