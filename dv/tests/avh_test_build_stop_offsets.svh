@@ -8,7 +8,7 @@ class avh_test_build_stop_offsets extends avh_test_base;
 
   function new(avh_tb_env env);
     super.new(env, "build_stop_offsets");
-    watchdog = 3_000_000;
+    watchdog = 1_000_000;
     void'($value$plusargs("OFFSETS=%d", offsets));
   endfunction
 

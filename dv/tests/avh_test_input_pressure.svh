@@ -1,35 +1,35 @@
 // One batch of the input stream, as queued and as charged to a phase when its first beat is taken
 class avh_pressure_batch;
-  tb_tuple_t tuples[$];
+  tb_tuple_t   tuples[$];
   int unsigned absent_pct = 15;  // lanes left absent while tuples remain
-  int        first_beat;
-  int        last_beat;
-  bit        labelled;      // probe payloads name job_tag and seq, so records can be charged
+  int          first_beat;
+  int          last_beat;
+  bit          labelled;  // probe payloads name job_tag and seq, so records can be charged
   int unsigned job_tag;
   int unsigned seq;
-  bit        registered;
+  bit          registered;
 endclass
 
 // Drains and stops at swept points around batch boundaries under input gaps, bursts and result stalls
 class avh_test_input_pressure extends avh_test_base;
   // Job kinds
-  localparam int unsigned KindRecord = 0;      // clean drain into probe, swept finish or abort of the probe
-  localparam int unsigned KindCount = 1;       // swept drain into a count-only probe, swept finish
-  localparam int unsigned KindBuildStop = 2;   // swept abort of the build
-  localparam int unsigned KindBuildFinish = 3; // swept finish of the build
+  localparam int unsigned KindRecord = 0;  // clean drain into probe, swept finish or abort of the probe
+  localparam int unsigned KindCount = 1;  // swept drain into a count-only probe, swept finish
+  localparam int unsigned KindBuildStop = 2;  // swept abort of the build
+  localparam int unsigned KindBuildFinish = 3;  // swept finish of the build
 
   // Command triggers
-  localparam int unsigned TrigOffer = 0;      // around the cycle the target's last beat is first offered
-  localparam int unsigned TrigHalf = 1;       // after the target's first beat, while it is partly taken
+  localparam int unsigned TrigOffer = 0;  // around the cycle the target's last beat is first offered
+  localparam int unsigned TrigHalf = 1;  // after the target's first beat, while it is partly taken
   localparam int unsigned TrigAfterLast = 2;  // 0 to 3 cycles after the target's last beat is taken
   localparam int unsigned TrigRandom = 3;
 
   // Where the command found the input, seen at the response
-  localparam int unsigned AtHalf = 0;           // a batch partly taken, its next beat not its last
-  localparam int unsigned AtLastOffered = 1;    // a batch partly taken, its last beat offered
-  localparam int unsigned AtLastWaiting = 2;    // a batch partly taken, its last beat not offered
+  localparam int unsigned AtHalf = 0;  // a batch partly taken, its next beat not its last
+  localparam int unsigned AtLastOffered = 1;  // a batch partly taken, its last beat offered
+  localparam int unsigned AtLastWaiting = 2;  // a batch partly taken, its last beat not offered
   localparam int unsigned AtBoundaryOffered = 3;  // no batch partly taken, a beat offered
-  localparam int unsigned AtBoundaryIdle = 4;   // no batch partly taken, nothing offered
+  localparam int unsigned AtBoundaryIdle = 4;  // no batch partly taken, nothing offered
   localparam int unsigned Places = 5;
 
   int unsigned       jobs = 16;
@@ -58,7 +58,7 @@ class avh_test_input_pressure extends avh_test_base;
 
   function new(avh_tb_env env);
     super.new(env, "input_pressure");
-    watchdog = 3_000_000;
+    watchdog = 500_000;
     void'($value$plusargs("JOBS=%d", jobs));
   endfunction
 
@@ -187,6 +187,10 @@ class avh_test_input_pressure extends avh_test_base;
       expected = env.model.probe_batch(env.batch_seq, env.job.join_type, batch.tuples);
     end
     env.scoreboard.add_batch(expected);
+
+    // Open cycle for the environment's check of the 16 open batches
+    while (env.source.batch_open_cycle.size() <= env.batch_seq) env.source.batch_open_cycle.push_back(-1);
+    env.source.batch_open_cycle[env.batch_seq] = longint'(tb_cycle);
     env.batch_seq++;
   endtask
 
@@ -600,6 +604,7 @@ class avh_test_input_pressure extends avh_test_base;
 
     for (int p = 0; p < Places; p++)
       tb_info($sformatf("%s: %0d drains, %0d stops", place_name(p), drain_hits[p], stop_hits[p]));
+    tb_info($sformatf("at most %0d batches open at once", env.peak_open));
     foreach (offer_hits[rel]) tb_info($sformatf("command written %0d cycles from the last beat's offer: %0d", rel,
                                                 offer_hits[rel]));
     if (drain_hits[AtHalf] == 0 || drain_hits[AtBoundaryOffered] == 0 || stop_hits[AtHalf] == 0 ||
