@@ -45,6 +45,9 @@ class avh_test_input_pressure extends avh_test_base;
   bit                beat_last[$];
   int unsigned       beat_tuples[$];
   longint            beat_offered[$];  // cycle a beat was first offered, -1 before
+  longint            beat_taken_at[$];  // cycle a beat was taken, -1 before
+  longint            irq_cycle;  // first cycle irq was seen high after an abort
+  bit                irq_armed;
   avh_pressure_batch batches[$];
   int                taken;           // beats taken so far
   int                reg_limit;       // beats from this index on are not charged to any phase
@@ -55,6 +58,7 @@ class avh_test_input_pressure extends avh_test_base;
   int                command_response;  // beats taken at the write response
   bit                command_offered;   // a beat offered at the write response
   int unsigned       probe_row;
+  longint unsigned   writes_mark;  // bucket writes taken when the probe phase began
 
   function new(avh_tb_env env);
     super.new(env, "input_pressure");
@@ -72,6 +76,7 @@ class avh_test_input_pressure extends avh_test_base;
     beat_last.push_back(beat.last);
     beat_tuples.push_back(beat.tuples);
     beat_offered.push_back(-1);
+    beat_taken_at.push_back(-1);
   endfunction
 
   function void push_spacers();
@@ -200,12 +205,30 @@ class avh_test_input_pressure extends avh_test_base;
     switched = 1;
     env.end_phase();
     env.begin_phase(TbPhaseProbe);
+    writes_mark = writes_taken();
   endtask
+
+  function longint unsigned writes_taken();
+    longint unsigned n;
+    n = 0;
+    foreach (env.ports[c]) n += env.ports[c].aw_count;
+    return n;
+  endfunction
+
+  // The probe phase writes no bucket
+  function void check_no_writes(string where);
+    if (writes_taken() != writes_mark)
+      tb_error($sformatf("%s: %0d bucket writes in the probe phase", where, writes_taken() - writes_mark));
+  endfunction
 
   task watch_input();
     forever begin
       @(posedge env.ctrl.clk);
       if (env.source.vif.rst_n !== 1'b1) continue;
+      if (irq_armed && env.ctrl.irq === 1'b1) begin
+        irq_cycle = longint'(tb_cycle);
+        irq_armed = 0;
+      end
       if (env.source.vif.tvalid === 1'b1 && taken < beat_offered.size() && beat_offered[taken] < 0)
         beat_offered[taken] = longint'(tb_cycle);
       if (env.source.vif.tvalid === 1'b1 && env.source.vif.tready === 1'b1) begin
@@ -216,6 +239,7 @@ class avh_test_input_pressure extends avh_test_base;
           tb_error($sformatf("beat %0d taken, only %0d queued", index, beat_batch.size()));
           continue;
         end
+        beat_taken_at[index] = longint'(tb_cycle);
         if (index >= switch_at) switch_to_probe();
         if (index < reg_limit && beat_batch[index] >= 0 && beat_first[index]) charge(beat_batch[index]);
       end
@@ -420,6 +444,7 @@ class avh_test_input_pressure extends avh_test_base;
     env.end_phase();
     env.check_counters(where);
     if (was == TbPhaseBuild) env.check_table();
+    else check_no_writes(where);
   endtask
 
   // Swept drain into a count-only probe: beats past the boundary open probe batches
@@ -463,6 +488,7 @@ class avh_test_input_pressure extends avh_test_base;
     int unsigned       place;
     int unsigned       state;
     int                count;
+    int                window;
     int                complete;
     int unsigned       was;
     longint unsigned   sum;
@@ -476,22 +502,37 @@ class avh_test_input_pressure extends avh_test_base;
     draw_trigger(first_id, trigger, target, delay);
     command_at(TbCmdAbort, trigger, target, delay, presented_at, response_at, offered, cycle);
     reg_limit = response_at;
+    irq_cycle = -1;
+    irq_armed = 1;
     place = place_of(response_at, offered);
     stop_hits[place]++;
     tb_info($sformatf("%s: abort (trigger %0d, delay %0d) with %0d beats taken, %0d at the response (%s)", where,
                       trigger, delay, presented_at, response_at, place_name(place)));
 
-    // No beat between two STATUS reads that both show stopping
+    // No beat between two STATUS reads that both show stopping. The count is taken before the second read is
+    // presented, because the state may turn to stopped while that read is in flight.
     env.read_state(state);
     while (state == TbStStopping) begin
       count = taken;
       env.cycles(8);
+      window = taken - count;
       env.read_state(state);
-      if (state == TbStStopping && taken != count)
-        tb_error($sformatf("%s: %0d beats taken in the stopping state", where, taken - count));
+      if (state == TbStStopping && window != 0)
+        tb_error($sformatf("%s: %0d beats taken in the stopping state", where, window));
     end
     if (state != TbStStopped) tb_error($sformatf("%s: state %0d after the abort", where, state));
     env.expect_stop(0);
+
+    // Stopping lasts until stop_done, which irq shows a cycle or two later, so beats are allowed again only
+    // from three cycles before irq was seen
+    for (int i = response_at; i < beat_taken_at.size(); i++) begin
+      if (beat_taken_at[i] >= 0 && irq_cycle >= 0 && beat_taken_at[i] < irq_cycle - 3) begin
+        tb_error($sformatf("%s: beat %0d taken in cycle %0d, irq for stop_done seen in cycle %0d", where, i,
+                           beat_taken_at[i], irq_cycle));
+        break;
+      end
+    end
+    if (irq_cycle < 0) tb_error($sformatf("%s: stop_done without irq seen", where));
 
     for (int i = 0; i < TbNumCounters; i++) env.read_counter(i, value[i]);
     found = 0;
@@ -516,6 +557,7 @@ class avh_test_input_pressure extends avh_test_base;
     if (was == TbPhaseBuild) begin
       env.check_build_stop(inserted);
     end else begin
+      check_no_writes(where);
       done_probes = 0;
       for (int k = 0; k < env.scoreboard.next_marker; k++) done_probes += env.scoreboard.batches[k].probe_count;
       if (value[TbCntProbes] < done_probes || value[TbCntInserted] != env.model.inserted || value[TbCntDropped] != 0)
@@ -568,6 +610,7 @@ class avh_test_input_pressure extends avh_test_base;
 
     // Record joins: the probe batches carry their sequence, so the build ends with the source quiet
     env.to_probe();
+    writes_mark = writes_taken();
     phase_base = taken;
     first_id = batches.size();
     for (int k = $urandom_range(6, 3); k > 0; k--) queue_batch(probe_batch(pool, 1, batches.size() - first_id));

@@ -300,9 +300,10 @@ deliberately faulty variant fails on its named property.
 - The stop sweeps run one table shape each at a fixed memory latency of 4.
   `stop_offsets` aborts a probe at every offset from 0 to 79 cycles after
   the last beat, and `build_stop_offsets` aborts a build at every offset
-  from 0 to 87, past the offset (78 with its seed) from which every end
-  marker had been taken before the abort. Other latencies see aborts only
-  at random points (`abort_sweep`, `stress_random`).
+  from 0 to 87, past the offset from which every end marker had been taken
+  before the abort (79 in the default build and 75 in the reduced one).
+  Other latencies see aborts only at random points (`abort_sweep`,
+  `stress_random`).
 - `input_pressure` sees when a command takes effect only through its write
   and the write response. A beat taken in the cycle in which the response
   is seen counts as taken before the command, so a design that took one
