@@ -396,34 +396,36 @@ table.
        rate, gaps of up to 60 cycles and random rates, and the sink alternates
        full rate, random rates and stalls of 20 to 300 cycles. Batches hold 0
        to 360 tuples, and a long batch is sparse, so it spans up to about 300
-       beats. Lanes are absent in any lane, and empty beats sit inside batches
-       and between them. A job's build first takes the beats the previous job
-       left at the input. Each job ends in one of four ways: a ``finish`` of
-       the build, a ``probe`` command into a count-only probe that takes the
-       beats left by the build, an abort of the build, or a clean drain into an
-       inner, semi or anti probe that is then finished or aborted. Every such
-       command is written at a point drawn around one batch: 0 to 3 cycles
-       after its last beat was taken, while it is partly taken, at a random
-       cycle, or with the source held before its last beat and released -6 to
-       +2 cycles from the command write. Each batch is charged to the phase in
-       which its first beat was taken, and the model's expected markers and
-       counts follow from that. A beat taken in the cycle in which the write
-       response is seen counts as taken before the command. After a drain, the
-       input must have taken exactly the batch that was partly taken when the
-       write response came, and no beat past it, also after 40 idle cycles.
-       After an abort, no beat may be taken from the write response until three
-       cycles before ``irq`` shows ``stop_done``, nor between two ``STATUS``
-       reads that show stopping. ``ACCEPTED`` must count the beats up to a
-       point between the command write and its response, no batch incomplete at
-       the response may have a marker, and ``EMITTED`` must equal the records
-       taken. A build stop gets the conservation, chain shape and ``INSERTED``
-       checks of ``abort_sweep``, and a probe stop must leave ``INSERTED``
-       unchanged, ``DROPPED`` zero and the table exact. No probe phase may
-       write a bucket. Results, markers, counters, tables and the limit of 16
-       open batches are checked in full for the finished phases. The run fails
-       unless drains and stops each met a partly taken batch and a boundary
-       with a beat offered, and commands were written one cycle before, in and
-       one cycle after the cycle a last beat was first offered. Two seeds
+       beats. Two phases in five also hold a run of 20 batches of 0 to 4
+       tuples, so that the limit of 16 open batches can hold the input. Lanes
+       are absent in any lane, and empty beats sit inside batches and between
+       them. A job's build first takes the beats the previous job left at the
+       input. Each job ends in one of four ways: a ``finish`` of the build, a
+       ``probe`` command into a count-only probe that takes the beats left by
+       the build, an abort of the build, or a clean drain into an inner, semi
+       or anti probe that is then finished or aborted. Every such command is
+       written at a point drawn around one batch: 0 to 3 cycles after its last
+       beat was taken, while it is partly taken, at a random cycle, or with the
+       source held before its last beat and released -6 to +2 cycles from the
+       command write. Each batch is charged to the phase in which its first
+       beat was taken, and the model's expected markers and counts follow from
+       that. A beat taken in the cycle in which the write response is seen
+       counts as taken before the command. After a drain, the input must have
+       taken exactly the batch that was partly taken when the write response
+       came, and no beat past it, also after 40 idle cycles. After an abort, no
+       beat may be taken from the write response until three cycles before
+       ``irq`` shows ``stop_done``, nor between two ``STATUS`` reads that show
+       stopping. ``ACCEPTED`` must count the beats up to a point between the
+       command write and its response, no batch incomplete at the response may
+       have a marker, and ``EMITTED`` must equal the records taken. A build
+       stop gets the conservation, chain shape and ``INSERTED`` checks of
+       ``abort_sweep``, and a probe stop must leave ``INSERTED`` unchanged,
+       ``DROPPED`` zero and the table exact. No probe phase may write a bucket.
+       Results, markers, counters, tables and the limit of 16 open batches are
+       checked in full for the finished phases. The run fails unless drains and
+       stops each met a partly taken batch and a boundary with a beat offered,
+       and commands were written one cycle before, in and one cycle after the
+       cycle a last beat was first offered. Two seeds
      -
    * - ``tb_gate_xstart``
      - the block at the layout size from unknown state (four-state, the RAM

@@ -36,7 +36,7 @@ class avh_test_input_pressure extends avh_test_base;
   int unsigned       drain_hits[Places];
   int unsigned       stop_hits[Places];
   int unsigned       offer_hits[int];  // commands by cycle from the target's last beat first offered
-  int unsigned       offer_turn;
+  int unsigned       offer_turn;  // advanced by every command that ran the offer trigger
   int unsigned       after_turn;
 
   // Stream bookkeeping, by beat index from the start of the test
@@ -148,22 +148,23 @@ class avh_test_input_pressure extends avh_test_base;
     return $urandom_range(360, 65);
   endfunction
 
-  function avh_pressure_batch build_batch(bit [63:0] pool[$]);
+  function avh_pressure_batch build_batch(bit [63:0] pool[$], bit short_only = 0);
     avh_pressure_batch batch;
     batch = new();
-    repeat (draw_length(batch)) batch.tuples.push_back(env.build_tuple(pool[$urandom_range(pool.size() - 1, 0)], 0));
+    repeat (short_only ? $urandom_range(4, 0) : draw_length(batch)) batch.tuples.push_back(env.build_tuple(pool[$urandom_range(pool.size() - 1, 0)], 0));
     return batch;
   endfunction
 
   // Tagged payloads name the batch's sequence in the current probe phase
-  function avh_pressure_batch probe_batch(bit [63:0] pool[$], bit labelled, int unsigned seq);
+  function avh_pressure_batch probe_batch(bit [63:0] pool[$], bit labelled, int unsigned seq,
+                                         bit short_only = 0);
     avh_pressure_batch batch;
     int unsigned       n;
     batch = new();
     batch.labelled = labelled;
     batch.job_tag = env.job_tag;
     batch.seq = seq;
-    n = draw_length(batch);
+    n = short_only ? $urandom_range(4, 0) : draw_length(batch);
     for (int i = 0; i < n; i++) begin
       tb_tuple_t t;
       t.key = tb_chance(60) ? pool[$urandom_range(pool.size() - 1, 0)] : tb_rand64();
@@ -311,6 +312,7 @@ class avh_test_input_pressure extends avh_test_base;
         // Hold the source once the beat ahead of the last is offered, then release it delay cycles away from
         // the command
         steady = 1;
+        offer_turn++;
         env.source.valid_pct = $urandom_range(100, 50);
         while (!(taken == target.last_beat - 1 && env.source.vif.tvalid === 1'b1) && taken < target.last_beat)
           @(negedge env.ctrl.clk);
@@ -382,6 +384,12 @@ class avh_test_input_pressure extends avh_test_base;
     return part < 0 ? response_at : batches[part].last_beat + 1;
   endfunction
 
+  // The source takes a cycle to present a released beat, so delays 0, 1 and 2 come first: the write one cycle
+  // before, in and one cycle after the cycle the last beat is first offered
+  function int offer_delay(int unsigned turn);
+    return turn < 3 ? int'(turn) : 2 - int'(turn);
+  endfunction
+
   // Picks the trigger and a target with batches after it
   function automatic void draw_trigger(int first_id, output int unsigned trigger, output avh_pressure_batch target,
                                        output int delay);
@@ -391,7 +399,7 @@ class avh_test_input_pressure extends avh_test_base;
     trigger = $urandom_range(3, 0);
     if (trigger != TrigOffer && tb_chance(35)) trigger = TrigOffer;
     case (trigger)
-      TrigOffer: delay = int'(offer_turn++ % 9) - 6;
+      TrigOffer: delay = offer_delay(offer_turn % 9);
       TrigAfterLast: delay = int'(after_turn++ % 4);
       default: delay = 0;
     endcase
@@ -572,6 +580,31 @@ class avh_test_input_pressure extends avh_test_base;
     if (was == TbPhaseProbe) env.check_table();
   endtask
 
+  // Batches of a phase; sometimes a run of 20 short batches, so that the limit of 16 open batches holds the input
+  function void queue_build(bit [63:0] pool[$]);
+    int unsigned count;
+    int unsigned run_at;
+    count = $urandom_range(6, 3);
+    run_at = tb_chance(40) ? $urandom_range(count - 1, 0) : count;
+    for (int k = 0; k < count; k++) begin
+      if (k == run_at) repeat (20) queue_batch(build_batch(pool, 1));
+      queue_batch(build_batch(pool));
+    end
+  endfunction
+
+  function void queue_probe(bit [63:0] pool[$], bit labelled);
+    int unsigned count;
+    int unsigned run_at;
+    int          first_id;
+    first_id = batches.size();
+    count = $urandom_range(6, 3);
+    run_at = tb_chance(40) ? $urandom_range(count - 1, 0) : count;
+    for (int k = 0; k < count; k++) begin
+      if (k == run_at) repeat (20) queue_batch(probe_batch(pool, labelled, batches.size() - first_id, 1));
+      queue_batch(probe_batch(pool, labelled, batches.size() - first_id));
+    end
+  endfunction
+
   // One job: its build takes the beats left over by the previous job first
   task run_job(int unsigned index, int unsigned kind);
     avh_tb_job job;
@@ -588,7 +621,7 @@ class avh_test_input_pressure extends avh_test_base;
     base = taken;
     begin_build(job);
     first_id = batches.size();
-    repeat ($urandom_range(6, 3)) queue_batch(build_batch(pool));
+    queue_build(pool);
     case (kind)
       KindBuildStop: begin
         swept_abort(first_id, base, base, {where, " build"});
@@ -601,7 +634,7 @@ class avh_test_input_pressure extends avh_test_base;
       KindCount: begin
         swept_probe(first_id, {where, " build"});
         first_id = batches.size();
-        repeat ($urandom_range(6, 3)) queue_batch(probe_batch(pool, 0, 0));
+        queue_probe(pool, 0);
         swept_finish(first_id, {where, " probe"});
         return;
       end
@@ -613,7 +646,7 @@ class avh_test_input_pressure extends avh_test_base;
     writes_mark = writes_taken();
     phase_base = taken;
     first_id = batches.size();
-    for (int k = $urandom_range(6, 3); k > 0; k--) queue_batch(probe_batch(pool, 1, batches.size() - first_id));
+    queue_probe(pool, 1);
     if (tb_chance(35)) swept_abort(first_id, base, phase_base, {where, " probe"});
     else swept_finish(first_id, {where, " probe"});
   endtask
@@ -650,8 +683,9 @@ class avh_test_input_pressure extends avh_test_base;
     tb_info($sformatf("at most %0d batches open at once", env.peak_open));
     foreach (offer_hits[rel]) tb_info($sformatf("command written %0d cycles from the last beat's offer: %0d", rel,
                                                 offer_hits[rel]));
-    if (drain_hits[AtHalf] == 0 || drain_hits[AtBoundaryOffered] == 0 || stop_hits[AtHalf] == 0 ||
-        stop_hits[AtBoundaryOffered] == 0)
+    if (drain_hits[AtHalf] + drain_hits[AtLastOffered] + drain_hits[AtLastWaiting] == 0 ||
+        stop_hits[AtHalf] + stop_hits[AtLastOffered] + stop_hits[AtLastWaiting] == 0 ||
+        drain_hits[AtBoundaryOffered] == 0 || stop_hits[AtBoundaryOffered] == 0)
       tb_error("the drains and stops did not each meet a batch partly taken and a boundary with a beat offered");
     for (int rel = -1; rel <= 1; rel++)
       if (!offer_hits.exists(rel)) tb_error($sformatf("no command written %0d cycles from a last beat's offer", rel));
