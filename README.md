@@ -303,11 +303,7 @@ deliberately faulty variant fails on its named property.
   from 0 to 87, past the offset from which every end marker had been taken
   before the abort (79 in the default build and 75 in the reduced one).
   Other latencies see aborts only at random points (`abort_sweep`,
-  `stress_random`). `build_stop_offsets` simulates 146,108 cycles in the
-  default build, about as many as `stop_offsets`, and took 691 s (default)
-  and 616 s (reduced) in `make test-quick` with two jobs on this machine
-  while its load average was near 40. It has not been timed on an idle
-  machine.
+  `stress_random`).
 - `input_pressure` sees when a command takes effect only through its write
   and the write response. A beat taken in the cycle in which the response
   is seen counts as taken before the command, so a design that took one
