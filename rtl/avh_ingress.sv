@@ -208,7 +208,7 @@ module avh_ingress
   logic [  Lanes-1:0] hash_valid;
   logic [  HashW-1:0] hash       [Lanes];
 
-  // Absent and mixed lanes carry zero so that no unknown data enters the hash
+  // Absent and mixed lanes carry zero in the queue
   for (genvar i = 0; i < Lanes; i++) begin : g_mask
     assign kept_data[i*TupleW+:TupleW] = lane_present[i] ? stage_data_q[i*TupleW+:TupleW] : '0;
   end
@@ -218,7 +218,7 @@ module avh_ingress
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (forward),
-        .in_key   (kept_data[i*TupleW+:KeyW]),
+        .in_key   (stage_data_q[i*TupleW+:KeyW]),
         .out_valid(hash_valid[i]),
         .out_hash (hash[i])
     );
@@ -285,7 +285,9 @@ module avh_ingress
     assign out_beat.lane[i].absent  = 1'b0;
     assign out_beat.lane[i].payload = read_tuple.payload;
     assign out_beat.lane[i].key     = read_tuple.key;
-    assign out_beat.lane[i].hash    = read_hash;
+    // The hash takes the stage unmasked to keep the tkeep check out of its
+    // first stage, which has no slack for it, so an absent lane is cleared here
+    assign out_beat.lane[i].hash    = read_tuple.valid ? read_hash : '0;
   end
 
   assign out_beat.last = read_info.last;
