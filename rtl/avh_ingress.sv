@@ -204,14 +204,8 @@ module avh_ingress
   assign stream_errors = lane_count(lane_mixed);
 
   // HASH LANES
-  logic [StreamW-1:0] kept_data;
-  logic [  Lanes-1:0] hash_valid;
-  logic [  HashW-1:0] hash       [Lanes];
-
-  // Absent and mixed lanes carry zero in the queue
-  for (genvar i = 0; i < Lanes; i++) begin : g_mask
-    assign kept_data[i*TupleW+:TupleW] = lane_present[i] ? stage_data_q[i*TupleW+:TupleW] : '0;
-  end
+  logic [Lanes-1:0] hash_valid;
+  logic [HashW-1:0] hash       [Lanes];
 
   for (genvar i = 0; i < Lanes; i++) begin : g_hash
     avh_hash_mix u_hash_mix (
@@ -227,9 +221,15 @@ module avh_ingress
   // OUTPUT QUEUE
   // Tuple data is written when the beat leaves the input stage and its hash
   // lands in the same slot HashStages cycles later. Only then is the beat visible.
-  logic       commit;
-  beat_info_t info_q    [QueueDepth];
-  beat_info_t read_info;
+  logic       [StreamW-1:0] kept_data;
+  logic                     commit;
+  beat_info_t               info_q    [QueueDepth];
+  beat_info_t               read_info;
+
+  // Absent and mixed lanes carry zero in the queue
+  for (genvar i = 0; i < Lanes; i++) begin : g_mask
+    assign kept_data[i*TupleW+:TupleW] = lane_present[i] ? stage_data_q[i*TupleW+:TupleW] : '0;
+  end
 
   assign commit = hash_valid[0];
   assign pop    = out_valid && out_ready;
