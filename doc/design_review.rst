@@ -204,10 +204,12 @@ about it and the test or run that covers it. Test names are those of
      - Two-entry register slices on every memory port and on the register
        port, with every ``READY`` leaving from a flop. The result stream's
        ``TREADY`` reaches flops only. The slices are counted in the channel's
-       idle term and in the port owner switch. The tuple input is not
-       registered, for the reasons given in the *Artvin-HJ
-       microarchitecture* (Port registers).
-     - ``tb_common``, every top-level test, ``make pnr``
+       idle term and in the port owner switch. The tuple input takes each
+       beat into an input stage with ``TREADY`` from a flop, decided a cycle
+       ahead from control's next state, and the stage is counted in the
+       ingress's idle term and batch state.
+     - ``tb_common``, ``tb_ingress``, ``drain/ingress.sby``, every top-level
+       test, ``make pnr``
    * - E8
      - The probe buffer's matched flags were written from the walk's slot
        compare through a 128-way decode and missed the clock by 9.2 ps at the

@@ -36,9 +36,11 @@ channels work independently.
   overlong chain), 48-bit job counters and one interrupt.
 - AXI4-Lite registers, described for software in `sw/avh_regs.h`, with the
   release number in `VERSION`.
-- Registered memory and register ports: two-entry slices, so every memory
-  and register `READY` and `VALID` leaves from a flop and every response
-  enters one.
+- Registered ports: two-entry slices on the memory and register ports, an
+  output register with a skid entry on the result stream, and an input
+  stage on the tuple stream whose `TREADY` is decided a cycle ahead. Every
+  `READY` and `VALID` leaves from a flop and every input enters one. During
+  a drain the rest of a batch is taken at most every other cycle.
 - Drain and stop complete on one snapshot of every unit's idle term, taken
   while the input is held.
 
@@ -232,14 +234,6 @@ deliberately faulty variant fails on its named property.
   paths passed in the earlier run and the synthesis estimate of the layout
   meets the clock, so the spread is partly run to run. The layout-size block
   meets the clock after layout at both corners.
-- The tuple input (`s_axis`) is not registered. `TREADY` comes from logic,
-  and the input fields reach the ingress's batch and hold logic before a
-  flop. A plain slice in front of the ingress takes a beat before the
-  ingress has decided on it, so a beat taken after a batch boundary sits in
-  the slice while a drain completes (`review_stale_close` failed with it).
-  A registered `TREADY` needs the ingress to decide its acceptance a cycle
-  ahead. The port is constrained with the same budgets as the others and
-  meets them after layout.
 - The hash mix builds each 64-bit constant multiply from signed-digit rows
   and carry-save compression, not from the ten 16x16 partial products that
   the requirements name. Two partial-product versions in six stages missed
