@@ -174,30 +174,32 @@ The freeing bound task (`free`) took 84 s on its own target
 loaded by other jobs, and its covers (`freecover`) 28 s. `make -j2 formal` passed in 10 minutes on two cores shared with other jobs, the write queue proof being the longest task (570 s). That run predates the two freeing tasks and the four engine idle tasks (about two more minutes of proof time) and was not repeated with them.
 
 Synthesis from `make synth` (default build, ASAP7 slow corner, 1739 ps,
-before placement, ideal clock): 2,261,429 cells, 549,844 flops and 160
-macros (32 fakeram7_64x256 bucket RAMs, 64 fakeregfile_128x64 tuple buffers,
-64 fakeram_256x64 Bloom banks), worst setup slack -122.5 ps (total -1,436 ps),
-missed as listed below. The synthesis estimate of the layout meets the clock
-with 54 ps. No storage array over 4,096 bits is built from flops.
+before placement, ideal clock, 17 minutes with four threads and 13.4 GB):
+2,272,968 cells, 551,379 flops and 160 macros (32 fakeram7_64x256 bucket
+RAMs, 64 fakeregfile_128x64 tuple buffers, 64 fakeram_256x64 Bloom banks).
+The worst setup slack is -52.5 ps on one endpoint, the probe buffer credit
+of one channel (total -52.5 ps), missed as listed below. The synthesis
+estimate of the layout meets the clock with 83 ps. No storage array over
+4,096 bits is built from flops.
 
 | unit | cells | flops | macros |
 |---|---|---|---|
 | reset synchronizer | 4 | 2 | 0 |
-| hash mix (4 lanes) | 14,372 | 2,430 | 0 |
-| ingress | 22,867 | 8,094 | 0 |
-| predicate | 8,774 | 1,511 | 0 |
-| Bloom prefilter | 67,436 | 15,418 | 64 |
-| router | 191,676 | 46,598 | 0 |
-| 16 build engines | 738,840 | 182,388 | 32 |
-| 16 probe engines | 877,784 | 196,871 | 32 |
-| 16 port muxes | 1,856 | 384 | 0 |
-| 16 result queues | 199,648 | 68,400 | 0 |
-| 16 bucket RAMs | 20,168 | 0 | 32 |
-| 16 channel port slices and glue | 82,380 | 19,664 | 0 |
-| collector | 16,531 | 3,569 | 0 |
-| control | 18,480 | 4,515 | 0 |
+| hash mix (4 lanes) | 14,350 | 2,430 | 0 |
+| ingress | 21,919 | 8,145 | 0 |
+| predicate | 8,972 | 1,511 | 0 |
+| Bloom prefilter | 67,831 | 15,418 | 64 |
+| router | 194,482 | 46,606 | 0 |
+| 16 build engines | 742,873 | 183,840 | 32 |
+| 16 probe engines | 881,694 | 196,897 | 32 |
+| 16 port muxes | 1,867 | 384 | 0 |
+| 16 result queues | 199,064 | 68,400 | 0 |
+| 16 bucket RAMs | 20,178 | 0 | 32 |
+| 16 channel port slices and glue | 83,905 | 19,664 | 0 |
+| collector | 16,791 | 3,569 | 0 |
+| control | 18,425 | 4,513 | 0 |
 | logic outside any unit's flops | 613 | 0 | 0 |
-| total | 2,261,429 | 549,844 | 160 |
+| total | 2,272,968 | 551,379 | 160 |
 
 Logic is counted with the flop or macro it feeds, so the split is close but
 not exact.
@@ -225,15 +227,17 @@ deliberately faulty variant fails on its named property.
 
 ## Known issues
 
-- The clock target is missed before placement at the full size.
-  `make synth` reports -122.5 ps worst slack (ideal clock) on the build apply
-  arbiter's group masks (from its registered any-request flags through the
-  entry eligibility and grant) and -89.7 ps on the probe buffer's credit
-  count (from the batch tracker). The matched-flag endpoints of the probe
-  buffer, which failed by 9.2 ps before they were rewritten, now pass. These
-  paths passed in the earlier run and the synthesis estimate of the layout
-  meets the clock, so the spread is partly run to run. The layout-size block
-  meets the clock after layout at both corners.
+- The clock target is missed before placement at the full size, by
+  -52.5 ps on a single endpoint (`make synth`, ideal clock): the probe
+  buffer credit count of one channel, from its batch tracker. The same
+  endpoint passes in the other 15 channels, and the synthesis estimate of the
+  layout meets the clock with 83 ps. Two rounds of RTL changes brought the
+  worst slack from -122.5 ps (build apply arbiter, total -1,436 ps) to
+  -16.7 ps on an intermediate tree and -52.5 ps on the final one. Which
+  endpoint is worst moves from run to run (the stop flag of the probe
+  engines, merged by synthesis into one register for all 16 channels, led
+  the intermediate run), so the remaining misses are left to layout, where
+  the layout size meets the clock at both corners.
 - The hash mix builds each 64-bit constant multiply from signed-digit rows
   and carry-save compression, not from the ten 16x16 partial products that
   the requirements name. Two partial-product versions in six stages missed
