@@ -205,21 +205,27 @@ Logic is counted with the flop or macro it feeds, so the split is close but
 not exact.
 
 Layout from `make pnr` (layout size, ASAP7, 1739 ps at both corners, stock
-flow with 4 cores, 27 minutes):
+flow with 4 cores, 43 minutes beside a `.ci/run` on the same machine):
 
 | figure | value |
 |---|---|
-| cells after synthesis | 370,351 (96,707 flops, 64 fakeram_256x64) |
-| cells after layout | 403,471 without fill, tap and decap cells |
-| die, utilization | 508.6 x 508.6 um, 41.2% |
+| cells after synthesis | 369,003 (96,824 flops, 64 fakeram_256x64) |
+| cells after layout | 399,977 without fill, tap and decap cells |
+| die, utilization | 508.6 x 508.6 um, 41.1% |
 | unrouted nets, router DRC violations | 0, 0 |
-| slow corner (WC) setup / hold slack | +217.0 ps / +25.3 ps |
-| fast corner (BC) setup / hold slack | +540.0 ps / +18.7 ps |
+| slow corner (WC) setup / hold slack | +312.4 ps / +17.9 ps |
+| fast corner (BC) setup / hold slack | +618.5 ps / +10.9 ps |
 | synthesized netlist against the RTL | equivalent with the checker's default rules, macros and the reset synchronizer compared at their pins, the synchronizer proved on its own |
 | routed netlist against the synthesized one | equivalent with the checker's default rules, 64 macros compared at their pins |
 
+The synthesis step of this flow reports -113.9 ps with an ideal clock
+(total -6.6 ns), all on the collector's per-batch sums, where a full adder of
+the shared sum drives the 16 tag registers unbuffered. Its own estimate of
+the layout misses by 13 ps. Layout buffers that net and meets the clock at
+both corners, as in the table.
+
 Gate-level from `make gatesim` (run by `make pnr`): the layout-size netlist
-passes `smoke` (2,072 cycles), and from unknown state every control output is
+passes `smoke` (2,039 cycles), and from unknown state every control output is
 known in and after reset, with every `VALID` and `READY` low in reset.
 
 `make model` passes: both Murphi models hold their properties, and every
