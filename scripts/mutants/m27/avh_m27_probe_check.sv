@@ -1,7 +1,9 @@
 // Probe engine proof that no error is reported while another phase owns the channel.
 module avh_m27_probe_check
   import avh_pkg::*;
-(
+#(
+    localparam int unsigned EntW = $clog2(AvhCfgFormal.entries)
+) (
     input logic                                          clk,
     input logic                                          rst_n,
     input logic                                          active,
@@ -19,7 +21,8 @@ module avh_m27_probe_check
     input logic          [            1:0]               r_resp,
     input logic                                          r_last,
     input logic          [BucketBeats-1:0][AxiDataW-1:0] bram_rdata,
-    input logic                                          res_ready
+    input logic                                          res_ready,
+    input logic          [       EntW-1:0]               watch       // entry of the read bound
 );
 
   // Driven from the engine's error output by the proof script after flattening
