@@ -92,12 +92,12 @@ and a missed target fails its test.
 
 | case | target | measured |
 |---|---|---|
-| build, 2^18 unique keys (`perf_build`) | >= 2.0 tuples/cycle | 2.799 |
-| probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.935 |
-| probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.926 |
-| probe, 256-tuple batches (`perf_probe_b256`) | none | 3.864 |
+| build, 2^18 unique keys (`perf_build`) | >= 2.0 tuples/cycle | 2.793 |
+| probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.931 |
+| probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.928 |
+| probe, 256-tuple batches (`perf_probe_b256`) | none | 3.867 |
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
-| probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.927 |
+| probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.928 |
 
 `make test` runs 122 test runs over both builds, as many at once as there
 are cores, the longest first. Each test simulates on one thread. The
