@@ -319,7 +319,7 @@ def tests(options):
     for test in parse_list(options.list, ["default", "reduced"]):
         if test["top"] != options.top or re.match(options.skip, test["name"]):
             continue
-        known = "known" if test.get("known") or test.get("cov_known") else "-"
+        known = "known" if test.get("known") else "-"
         print(test["variant"], test["name"], test.get("pass", test["name"]), test.get("seed", "1"),
               known, test.get("args", ""))
     return 0

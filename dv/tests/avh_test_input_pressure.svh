@@ -185,7 +185,12 @@ class avh_test_input_pressure extends avh_test_base;
     if (env.phase == TbPhaseBuild) begin
       expected = env.model.build_batch(env.batch_seq, env.job.join_type, batch.tuples);
     end else begin
-      if (batch.labelled && (batch.job_tag != env.job_tag || batch.seq != env.batch_seq))
+      // A labelled batch left over from an earlier job can cross the drain of a
+      // count-only job, which emits no record, so only such a job lets it pass
+      if (batch.labelled && batch.job_tag != env.job_tag && env.job.join_type != TbJoinCount)
+        tb_error($sformatf("stream batch %0d of job %0d opened in job %0d with records", id, batch.job_tag,
+                           env.job_tag));
+      if (batch.labelled && batch.job_tag == env.job_tag && batch.seq != env.batch_seq)
         tb_error($sformatf("stream batch %0d carries job %0d batch %0d but opened as batch %0d of job %0d", id,
                            batch.job_tag, batch.seq, env.batch_seq, env.job_tag));
       if (!batch.labelled && env.job.join_type != TbJoinCount)
