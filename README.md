@@ -99,7 +99,7 @@ and a missed target fails its test.
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
 | probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.928 |
 
-`make test` runs 122 test runs over both builds, as many at once as there
+`make test` runs 128 test runs over both builds, as many at once as there
 are cores, the longest first. Each test simulates on one thread. The
 functional tests run without the simulator's helper build threads and the
 throughput tests with one, and the tests of one configuration (top, defines
@@ -108,27 +108,22 @@ is named after a hash of the configuration and of every source file it can
 read, so an edited file always compiles afresh, and the folders of older
 sources are removed at the start of the run. Each test line gives its wall
 and CPU time, and the CPU times of a full run in `build/test/cpu-times.txt`
-order the next one (`TEST_FIRST` orders a first run). With these settings
-`make test-quick ONLY=^hot_key$ JOBS=1` took 142 s of CPU time for both
-builds, against 314 s with eight helper threads (`SIM_BUILD_THREADS=8`), on
-a machine loaded by other jobs. On the same machine `make test-quick`
-took 311 s of CPU time for `perf_probe`, with the same 3.935 tuples per
-cycle, and 133 s and 238 s for `stress_random_3` on the two builds. In the
-last timed `make test` these three runs took 782 s, 287 s and 884 s of wall
-time. The whole of `make test` has not been rerun with these settings. From single runs of some tests we expect about half of
-the CPU time of the earlier settings, which ran 2,869 s of wall time with six
-jobs beside `make -j2 formal` in the last timed `.ci/run`.
+order the next one (`TEST_FIRST` orders a first run). About two thirds of a
+top-level test's simulation time goes to the RTL's concurrent assertions.
 
-`.ci/run` runs `make test` with one job per core at a lower priority
-than the formal proofs, which take two cores at the start. It has not been
-timed with these changes. An earlier full run took 58 minutes on this
-8-core machine, limited to six of its cores and shared with layout,
-equivalence and formal runs on the other two (lint 45 s, `make test` with four
-jobs 2,232 s, `make coverage` 1,068 s, `make mutants` 152 s). That run
-failed on a stub of the register bench, on a collector check in one
-collector bench, and on three formal harnesses that did not yet read the
-registered ports. These were fixed afterwards and their targets rerun alone,
-so it is not a passing run of the final tree.
+The last `.ci/run` on a clean clone of the final RTL ran on this 8-core
+machine while `make pnr` used four of its cores. `make test` passed 128 of
+128 runs in 1,613 s with eight jobs (11,320 s of CPU time, against 17,178 s
+of test time in the run before the compile cache and the thread settings).
+`make -j2 formal` passed beside it in 1,835 s, the write queue proof being
+the last to finish. Lint took 58 s and elab 5 s. The run took 3,026 s in
+all (50 minutes) and failed on two steps, which were fixed and rerun alone
+on a clean clone as given below. The coverage build of `input_pressure`
+(seed 87) drew a case that the test itself judged wrongly: a labelled probe
+batch left over from an earlier job opened in a count-only job after its
+drain, as the specification allows. The m27 proof's probe harness had not
+been given the entry input that the freeing proof added. `.ci/run` has not
+been timed on an idle machine, and the aim of half an hour is not reached.
 
 Coverage from `make coverage`: 99.8% of RTL lines and 98.9% of RTL
 branches (Verilator's line and if/else arm points) over the functional
@@ -330,6 +325,16 @@ deliberately faulty variant fails on its named property.
   cycles, and a table of very few buckets with long chains walks about one
   bucket read per chain at a time (0.05 tuples per cycle for 4 buckets per
   channel and 768 duplicate keys in `stress_random`).
+- `.ci/run` does not reach half an hour. Its last run took 50 minutes on
+  eight cores shared with `make pnr`, with `make test` (1,613 s) and the
+  formal proofs beside it (1,835 s, most of it the write queue proof) as the
+  long steps, then `make coverage` (about 18 minutes). The compile cache and
+  one simulation thread per test halved the CPU time of `make test`. About
+  two thirds of what is left goes to the RTL's concurrent assertions, which
+  stay on in every run.
+- Every top-level run prints 16 warnings of an unmatched `unique case` in
+  the probe walk (one per channel), at the start of the run. We did not
+  check whether they all come before the reset is applied.
 - The throughput tests do not run under Verilator, so coverage counts the functional tests only. With the coverage build each takes 200 to 460 s of CPU time, which would add about five minutes to `make coverage` on eight cores (single runs, measured apart from the target).
 - Several top-level tests assume the shipped 16 channels (`interleave64`,
   `registers`, `bloom_stale`). At the layout size only `smoke`,
