@@ -134,11 +134,12 @@ the test plan are hit. The coverage builds took 521 s and the runs 542 s in
 the run above.
 
 Mutants from `make mutants`: 29 of 31 killed and 2 waived with their
-reasons in the table. The last full run had 30, and m41 (the probe engine's
-count of a second error in one cycle) was run alone with `make mutants
-ONLY=m41`. `make mutants-equiv` proves both waived mutants equal to the
-design (264 s beside other jobs): m18 with eqy, and m27 with SymbiYosys
-under the control contract of the engine proofs, as listed below.
+reasons in the table. In the last full run on a clean clone (591 s with
+three jobs) 28 were killed, and m13 could not be applied because its line
+had changed. Its row was updated and `make mutants ONLY=m13` killed it.
+`make mutants-equiv` proves both waived mutants equal to the design (335 s
+in that run): m18 with eqy, and m27 with SymbiYosys under the control
+contract of the engine proofs, as listed below.
 
 Formal from `make formal` (SymbiYosys at four entries, router at two
 channels), each proof unbounded unless a depth is given:
