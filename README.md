@@ -128,10 +128,9 @@ been timed on an idle machine, and the aim of half an hour is not reached.
 Coverage from `make coverage`: 99.8% of RTL lines and 98.9% of RTL
 branches (Verilator's line and if/else arm points) over the functional
 top-level and unit tests, with assertion code and one constant function
-excluded as listed in `dv/coverage_waivers.txt`, measured before
-`build_stop_offsets` and `input_pressure` were added. All 62 cover points of
-the test plan are hit. The coverage builds took 521 s and the runs 542 s in
-the run above.
+excluded as listed in `dv/coverage_waivers.txt`. All 62 cover points of the
+test plan are hit. The last run on a clean clone of the final tree passed in
+1,378 s (builds 713 s, runs 658 s) beside the mutant run.
 
 Mutants from `make mutants`: 29 of 31 killed and 2 waived with their
 reasons in the table. In the last full run on a clean clone (591 s with
