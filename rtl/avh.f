@@ -5,6 +5,11 @@ common/avh_skid.sv
 common/avh_reg_slice.sv
 common/avh_axi_slice.sv
 common/avh_lite_slice.sv
+common/avh_lite_write.sv
+common/avh_chan_desc.sv
+common/avh_split_counters.sv
+common/avh_stream_count.sv
+common/avh_stream_stage.sv
 common/avh_rr_arb.sv
 common/avh_free_pick.sv
 common/avh_ram_1p.sv

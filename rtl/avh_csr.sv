@@ -49,7 +49,6 @@ module avh_csr
   localparam int unsigned CmdW = CtrlResume + 1;
   localparam int unsigned HalfW = JobCounterW / 2;
   localparam int unsigned LatchW = JobCounterW - LiteDataW;
-  localparam int unsigned AddrHiW = AxiAddrW - LiteDataW;
   localparam int unsigned WordLsb = $clog2(LiteStrbW);
 
   // Counter and channel windows
@@ -68,12 +67,6 @@ module avh_csr
   localparam logic [LiteAddrW-1:0] ChanEnd = LiteAddrW'(RegChannelBase + RegChannelStride * Channels);
 
   typedef enum logic [1:0] {
-    WrCollect,
-    WrCommand,
-    WrResponse
-  } wr_state_e;
-
-  typedef enum logic [1:0] {
     RdZero,
     RdWord,
     RdCounterLo,
@@ -81,65 +74,50 @@ module avh_csr
   } rd_kind_e;
 
   // WRITE CHANNELS
-  wr_state_e                 wr_state_q;
-  logic                      aw_held_q;
-  logic                      w_held_q;
-  logic      [LiteAddrW-1:0] aw_addr_q;  // word address, byte offset bits kept zero
-  logic      [LiteDataW-1:0] w_data_q;
-  logic      [LiteStrbW-1:0] w_strb_q;
-  logic                      aw_ready;
-  logic                      w_ready;
-  logic                      wr_fire;
-  logic                      wr_take;
+  logic                 aw_ready;
+  logic                 w_ready;
+  logic                 b_valid;
+  logic                 wr_take;
+  logic [LiteAddrW-1:0] wr_addr;
+  logic [LiteDataW-1:0] wr_data;
+  logic                 wr_control;
 
-  // Ready is gated by the synchronized reset itself rather than by a flop set
-  // after it, so the port takes a transfer in the first cycle after release.
-  assign aw_ready = rst_n && wr_state_q == WrCollect && !aw_held_q;
-  assign w_ready  = rst_n && wr_state_q == WrCollect && !w_held_q;
-  assign wr_fire  = wr_state_q == WrCollect && aw_held_q && w_held_q;
-  assign wr_take  = wr_fire && &w_strb_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_held_q <= 1'b0;
-      w_held_q  <= 1'b0;
-      aw_addr_q <= '0;
-      w_data_q  <= '0;
-      w_strb_q  <= '0;
-    end else begin
-      if (s_axil_req.aw_valid && aw_ready) begin
-        aw_held_q <= 1'b1;
-        aw_addr_q <= {s_axil_req.aw.addr[LiteAddrW-1:WordLsb], WordLsb'(0)};
-      end else if (wr_fire) begin
-        aw_held_q <= 1'b0;
-      end
-
-      if (s_axil_req.w_valid && w_ready) begin
-        w_held_q <= 1'b1;
-        w_data_q <= s_axil_req.w.data;
-        w_strb_q <= s_axil_req.w.strb;
-      end else if (wr_fire) begin
-        w_held_q <= 1'b0;
-      end
-    end
-  end
+  avh_lite_write #(
+      .AddrW(LiteAddrW),
+      .DataW(LiteDataW)
+  ) u_lite_write (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .aw_valid  (s_axil_req.aw_valid),
+      .aw_ready  (aw_ready),
+      .aw_addr   (s_axil_req.aw.addr),
+      .w_valid   (s_axil_req.w_valid),
+      .w_ready   (w_ready),
+      .w_data    (s_axil_req.w.data),
+      .w_strb    (s_axil_req.w.strb),
+      .b_valid   (b_valid),
+      .b_ready   (s_axil_req.b_ready),
+      .wr_take   (wr_take),
+      .wr_addr   (wr_addr),
+      .wr_data   (wr_data),
+      .wr_command(wr_control),
+      .cmd_done  (cmd_done)
+  );
 
   // WRITE DECODE
   logic [LiteAddrW-1:0] wr_word;
-  logic                 wr_control;
   logic                 wr_job;
   logic                 wr_epoch;
   logic                 wr_pred_lo;
   logic                 wr_pred_hi;
   logic                 wr_int_enable;
   logic                 wr_int_status;
-  logic [ Channels-1:0] wr_chan;
-  logic [ChanWordW-1:0] wr_chan_word;
+  logic                 wr_chan;
   logic                 wr_desc;
   logic                 wr_table;
   logic                 wr_locked;
 
-  assign wr_word = aw_addr_q;
+  assign wr_word = wr_addr;
   assign wr_control = wr_take && wr_word == RegControl;
   assign wr_job = wr_take && wr_word == RegJob;
   assign wr_epoch = wr_take && wr_word == RegEpoch;
@@ -147,104 +125,68 @@ module avh_csr
   assign wr_pred_hi = wr_take && wr_word == RegPredHi;
   assign wr_int_enable = wr_take && wr_word == RegIntEnable;
   assign wr_int_status = wr_take && wr_word == RegIntStatus;
-  assign wr_chan_word = aw_addr_q[WordLsb+:ChanWordW];
 
-  // Bump pointers are read-only, so only the six descriptor words of a channel count
-  for (genvar c = 0; c < Channels; c++) begin : g_wr_chan
-    localparam logic [LiteAddrW-1:0] Base = LiteAddrW'(RegChannelBase + RegChannelStride * c);
-    assign wr_chan[c] = wr_take
-        && aw_addr_q[LiteAddrW-1:ChanStrideLsb] == Base[LiteAddrW-1:ChanStrideLsb]
-        && wr_chan_word < ChanWordW'(ChanBumpLo);
-  end
-
-  assign wr_table = wr_job || wr_epoch || |wr_chan;
+  assign wr_table = wr_job || wr_epoch || wr_chan;
   assign wr_desc = wr_table || wr_pred_lo || wr_pred_hi;
   assign wr_locked = wr_desc && !desc_open;
   assign desc_changed = wr_table && desc_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_state_q <= WrCollect;
-      cmd_valid  <= 1'b0;
-      cmd        <= '0;
+      cmd_valid <= 1'b0;
+      cmd       <= '0;
     end else begin
       cmd_valid <= wr_control;
       if (wr_control) begin
-        cmd <= w_data_q[CmdW-1:0];
+        cmd <= wr_data[CmdW-1:0];
       end
-
-      unique case (wr_state_q)
-        WrCollect: begin
-          if (wr_control) begin
-            wr_state_q <= WrCommand;
-          end else if (wr_fire) begin
-            wr_state_q <= WrResponse;
-          end
-        end
-        WrCommand: begin
-          if (cmd_done) begin
-            wr_state_q <= WrResponse;
-          end
-        end
-        WrResponse: begin
-          if (s_axil_req.b_ready) begin
-            wr_state_q <= WrCollect;
-          end
-        end
-        default: wr_state_q <= WrCollect;
-      endcase
     end
   end
 
   // DESCRIPTOR
-  avh_job_t      job_q;
-  avh_chan_cfg_t chan_cfg_q[Channels];
+  avh_job_t                 job_q;
+  logic     [LiteDataW-1:0] chan_words[Channels][ChanWords];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_q <= '0;
     end else if (desc_open) begin
       if (wr_job) begin
-        job_q.join_type    <= avh_join_e'(w_data_q[JobJoinLsb+:$bits(avh_join_e)]);
-        job_q.bloom_en     <= w_data_q[JobBloomBit] && Cfg.bloom;
-        job_q.predicate_en <= w_data_q[JobPredicateBit] && Cfg.predicate;
-        job_q.log2_buckets <= w_data_q[JobLog2Lsb+:Log2BucketsW];
+        job_q.join_type    <= avh_join_e'(wr_data[JobJoinLsb+:$bits(avh_join_e)]);
+        job_q.bloom_en     <= wr_data[JobBloomBit] && Cfg.bloom;
+        job_q.predicate_en <= wr_data[JobPredicateBit] && Cfg.predicate;
+        job_q.log2_buckets <= wr_data[JobLog2Lsb+:Log2BucketsW];
       end
       if (wr_epoch) begin
-        job_q.epoch <= w_data_q[EpochW-1:0];
+        job_q.epoch <= wr_data[EpochW-1:0];
       end
       if (wr_pred_lo && Cfg.predicate) begin
-        job_q.pred_lo <= w_data_q;
+        job_q.pred_lo <= wr_data;
       end
       if (wr_pred_hi && Cfg.predicate) begin
-        job_q.pred_hi <= w_data_q;
+        job_q.pred_hi <= wr_data;
       end
     end
   end
 
-  for (genvar c = 0; c < Channels; c++) begin : g_chan_cfg
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        chan_cfg_q[c] <= '0;
-      end else if (wr_chan[c] && desc_open) begin
-        unique case (wr_chan_word)
-          ChanWordW'(ChanTableBaseLo): chan_cfg_q[c].table_base[LiteDataW-1:0] <= w_data_q;
-          ChanWordW'(ChanTableBaseHi):
-          chan_cfg_q[c].table_base[AxiAddrW-1:LiteDataW] <= w_data_q[AddrHiW-1:0];
-          ChanWordW'(ChanOvfBaseLo): chan_cfg_q[c].ovf_base[LiteDataW-1:0] <= w_data_q;
-          ChanWordW'(ChanOvfBaseHi):
-          chan_cfg_q[c].ovf_base[AxiAddrW-1:LiteDataW] <= w_data_q[AddrHiW-1:0];
-          ChanWordW'(ChanOvfLimitLo): chan_cfg_q[c].ovf_limit[LiteDataW-1:0] <= w_data_q;
-          ChanWordW'(ChanOvfLimitHi):
-          chan_cfg_q[c].ovf_limit[AxiAddrW-1:LiteDataW] <= w_data_q[AddrHiW-1:0];
-          default: ;
-        endcase
-      end
-    end
-  end
+  avh_chan_desc #(
+      .Channels(Channels),
+      .Base    (RegChannelBase),
+      .Stride  (RegChannelStride)
+  ) u_chan_desc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_take   (wr_take),
+      .wr_addr   (wr_addr),
+      .wr_data   (wr_data),
+      .wr_open   (desc_open),
+      .wr_hit    (wr_chan),
+      .chan_bump (chan_bump),
+      .chan_cfg  (chan_cfg),
+      .chan_words(chan_words)
+  );
 
   assign job = job_q;
-  assign chan_cfg = chan_cfg_q;
 
   // INTERRUPTS AND CONFIGURATION ERRORS
   logic [IntW-1:0] int_enable_q;
@@ -265,11 +207,11 @@ module avh_csr
       irq          <= 1'b0;
     end else begin
       if (wr_int_enable) begin
-        int_enable_q <= w_data_q[IntW-1:0];
+        int_enable_q <= wr_data[IntW-1:0];
       end
 
       // A new event wins over a clear in the same cycle, so it is never lost
-      int_status_q <= (int_status_q & ~({IntW{wr_int_status}} & w_data_q[IntW-1:0])) | int_set_all;
+      int_status_q <= (int_status_q & ~({IntW{wr_int_status}} & wr_data[IntW-1:0])) | int_set_all;
 
       if (wr_locked) begin
         config_err_q <= CfgLocked;
@@ -286,7 +228,6 @@ module avh_csr
   logic [LiteDataW-1:0] status_word;
   logic [LiteDataW-1:0] job_word;
   logic [LiteDataW-1:0] err_info;
-  logic [LiteDataW-1:0] chan_words  [Channels][ChanWords];
 
   always_comb begin
     capability = '0;
@@ -312,17 +253,6 @@ module avh_csr
     err_info[ErrChannelLsb+:ChanW] = err_channel;
     err_info[ErrPhaseLsb+:$bits(avh_phase_e)] = err_phase;
     err_info[ErrValidBit] = err_valid;
-  end
-
-  for (genvar c = 0; c < Channels; c++) begin : g_chan_words
-    assign chan_words[c][ChanTableBaseLo] = chan_cfg_q[c].table_base[LiteDataW-1:0];
-    assign chan_words[c][ChanTableBaseHi] = LiteDataW'(chan_cfg_q[c].table_base[AxiAddrW-1:LiteDataW]);
-    assign chan_words[c][ChanOvfBaseLo] = chan_cfg_q[c].ovf_base[LiteDataW-1:0];
-    assign chan_words[c][ChanOvfBaseHi] = LiteDataW'(chan_cfg_q[c].ovf_base[AxiAddrW-1:LiteDataW]);
-    assign chan_words[c][ChanOvfLimitLo] = chan_cfg_q[c].ovf_limit[LiteDataW-1:0];
-    assign chan_words[c][ChanOvfLimitHi] = LiteDataW'(chan_cfg_q[c].ovf_limit[AxiAddrW-1:LiteDataW]);
-    assign chan_words[c][ChanBumpLo] = chan_bump[c][LiteDataW-1:0];
-    assign chan_words[c][ChanBumpHi] = LiteDataW'(chan_bump[c][AxiAddrW-1:LiteDataW]);
   end
 
   // READ PIPELINE
@@ -506,7 +436,7 @@ module avh_csr
     s_axil_rsp          = '0;
     s_axil_rsp.aw_ready = aw_ready;
     s_axil_rsp.w_ready  = w_ready;
-    s_axil_rsp.b_valid  = wr_state_q == WrResponse;
+    s_axil_rsp.b_valid  = b_valid;
     s_axil_rsp.b_resp   = AxiRespOkay;
     s_axil_rsp.ar_ready = ar_ready;
     s_axil_rsp.r_valid  = r_valid_q;
@@ -542,17 +472,6 @@ module avh_csr
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axil_rsp.ar_ready |-> !s_axil_rsp.r_valid && !rd_addr_valid_q && !rd_sel_valid_q);
-
-  a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rsp.b_valid |-> !s_axil_rsp.aw_ready && !s_axil_rsp.w_ready);
-
-  a_cmd_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> wr_state_q == WrCommand);
-
-  a_no_write_while_command :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wr_state_q == WrCommand |-> !s_axil_rsp.aw_ready && !s_axil_rsp.w_ready && !wr_fire);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -64,61 +64,46 @@ module avh_ingress
   endfunction
 
   // STATE
-  logic                   ready_q;
-  logic                   mid_batch_q;
-  logic [         TagW:0] open_q;
-  logic [       TagW-1:0] tag_q;
-  logic [      HeldW-1:0] held_q;  // beats in the hash pipeline and queue
-  logic [      HeldW-1:0] queued_q;  // beats in the queue with their hash
-  logic [       PtrW-1:0] alloc_ptr_q;
-  logic [       PtrW-1:0] commit_ptr_q;
-  logic [ QueueDepth-1:0] read_onehot_q;
+  logic                  ready_q;
+  logic                  mid_batch_q;
+  logic [        TagW:0] open_q;
+  logic [      TagW-1:0] tag_q;
+  logic [     HeldW-1:0] held_q;  // beats in the hash pipeline and queue
+  logic [     HeldW-1:0] queued_q;  // beats in the queue with their hash
+  logic [      PtrW-1:0] alloc_ptr_q;
+  logic [      PtrW-1:0] commit_ptr_q;
+  logic [QueueDepth-1:0] read_onehot_q;
 
   // INPUT STAGE
   // A beat is taken only when the rules of its cycle allow it and a queue slot
   // is free, so the stage never waits.
-  logic                   stage_valid_q;
-  logic                   stage_last_q;
-  logic [StreamKeepW-1:0] stage_keep_q;
-  logic [    StreamW-1:0] stage_data_q;
-  logic                   take;
-  logic                   enter;
+  logic                  stage_valid;
+  logic                  stage_last;
+  logic [   StreamW-1:0] stage_data;
+  logic [     Lanes-1:0] lane_present;
+  logic                  any_present;
+  logic                  take;
+  logic                  enter;
 
   assign s_axis_tready = ready_q;
   assign take          = s_axis_tvalid && ready_q;
   assign enter         = take && !ctrl.discard;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_valid_q <= 1'b0;
-    end else begin
-      stage_valid_q <= enter;
-    end
-  end
-
-  // Port data reaches the stage with no select in between
-  always_ff @(posedge clk) begin
-    if (ready_q) begin
-      stage_last_q <= s_axis_tlast;
-      stage_keep_q <= s_axis_tkeep;
-      stage_data_q <= s_axis_tdata;
-    end
-  end
-
-  // TKEEP CHECK
-  // The stage loads whenever tready is high, so its fields count only with
-  // stage_valid_q
-  logic [Lanes-1:0] lane_present;
-  logic [Lanes-1:0] lane_mixed;
-  logic             any_present;
-
-  for (genvar i = 0; i < Lanes; i++) begin : g_keep
-    logic [LaneKeepW-1:0] lane_keep;
-
-    assign lane_keep       = stage_keep_q[i*LaneKeepW+:LaneKeepW];
-    assign lane_present[i] = stage_valid_q && (&lane_keep);
-    assign lane_mixed[i]   = stage_valid_q && (|lane_keep) && !(&lane_keep);
-  end
+  avh_stream_stage u_stage (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ready        (ready_q),
+      .enter        (enter),
+      .tlast        (s_axis_tlast),
+      .tkeep        (s_axis_tkeep),
+      .tdata        (s_axis_tdata),
+      .stage_valid  (stage_valid),
+      .stage_last   (stage_last),
+      .stage_data   (stage_data),
+      .lane_present (lane_present),
+      .present_count(accepted),
+      .mixed_count  (stream_errors)
+  );
 
   assign any_present = |lane_present;
 
@@ -133,12 +118,12 @@ module avh_ingress
   logic [TagW:0] open_d;
 
   // A beat with no tuple and no tlast ends in the stage
-  assign forward = stage_valid_q && (any_present || stage_last_q);
+  assign forward = stage_valid && (any_present || stage_last);
   assign opens_batch = forward && !mid_batch_q;
   assign closes_batch = batch_closed && (open_count != '0);
   assign clear_batches = ctrl.stop || ctrl.phase_start;
 
-  assign batch_open = stage_valid_q ? !stage_last_q && (mid_batch_q || any_present) : mid_batch_q;
+  assign batch_open = stage_valid ? !stage_last && (mid_batch_q || any_present) : mid_batch_q;
   assign open_count = open_q + (TagW + 1)'(opens_batch);
   assign mid_batch_d = batch_open && !clear_batches;
   assign open_d = clear_batches ? '0 : open_count - (TagW + 1)'(closes_batch);
@@ -153,7 +138,7 @@ module avh_ingress
       open_q      <= open_d;
       if (clear_batches) begin
         tag_q <= '0;
-      end else if (stage_valid_q && stage_last_q) begin
+      end else if (stage_valid && stage_last) begin
         tag_q <= tag_q + 1'b1;
       end
     end
@@ -190,19 +175,6 @@ module avh_ingress
     end
   end
 
-  // TUPLE COUNTS
-  function automatic logic [LaneCountW-1:0] lane_count(input logic [Lanes-1:0] lanes);
-    logic [LaneCountW-1:0] count;
-    count = '0;
-    for (int unsigned i = 0; i < Lanes; i++) begin
-      count += LaneCountW'(lanes[i]);
-    end
-    return count;
-  endfunction
-
-  assign accepted      = lane_count(lane_present);
-  assign stream_errors = lane_count(lane_mixed);
-
   // HASH LANES
   logic [Lanes-1:0] hash_valid;
   logic [HashW-1:0] hash       [Lanes];
@@ -212,7 +184,7 @@ module avh_ingress
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (forward),
-        .in_key   (stage_data_q[i*TupleW+:KeyW]),
+        .in_key   (stage_data[i*TupleW+:KeyW]),
         .out_valid(hash_valid[i]),
         .out_hash (hash[i])
     );
@@ -228,7 +200,7 @@ module avh_ingress
 
   // Absent and mixed lanes carry zero in the queue
   for (genvar i = 0; i < Lanes; i++) begin : g_mask
-    assign kept_data[i*TupleW+:TupleW] = lane_present[i] ? stage_data_q[i*TupleW+:TupleW] : '0;
+    assign kept_data[i*TupleW+:TupleW] = lane_present[i] ? stage_data[i*TupleW+:TupleW] : '0;
   end
 
   assign commit = hash_valid[0];
@@ -246,7 +218,7 @@ module avh_ingress
 
   always_ff @(posedge clk) begin
     if (forward) begin
-      info_q[alloc_ptr_q] <= '{last: stage_last_q, tag: tag_q};
+      info_q[alloc_ptr_q] <= '{last: stage_last, tag: tag_q};
     end
   end
 
@@ -321,7 +293,7 @@ module avh_ingress
   // Control samples these with the beat in the stage already counted
   assign mid_batch    = batch_open;
   assign open_batches = open_count;
-  assign empty        = !stage_valid_q && held_q == '0;
+  assign empty        = !stage_valid && held_q == '0;
 
   // ASSERTIONS
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use
@@ -337,7 +309,7 @@ module avh_ingress
       out_beat
   ));
   a_held_max :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q + HeldW'(stage_valid_q) <= FullCount);
+  assert property (@(posedge clk) disable iff (!rst_n) held_q + HeldW'(stage_valid) <= FullCount);
   a_held_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) (held_q == '0) |-> !pop);
   a_queued_within_held :
@@ -363,7 +335,7 @@ module avh_ingress
   // A beat taken in boundary finds its batch open and no beat ahead of it whose tlast is unknown
   a_boundary_mid_batch :
   assert property (@(posedge clk) disable iff (!rst_n)
-    enter && ctrl.boundary |-> mid_batch_q && !stage_valid_q);
+    enter && ctrl.boundary |-> mid_batch_q && !stage_valid);
   a_boundary_no_open :
   assert property (@(posedge clk) disable iff (!rst_n) enter && ctrl.boundary |=> !opens_batch);
   a_read_onehot :

@@ -133,57 +133,31 @@ module avh_job_counters
   end
 
   // COUNTERS
-  // The low half adds the increment and keeps its carry out in a flop, which
-  // the high half adds one cycle later. The value is therefore
-  // (high + carry) * 2^24 + low at every cycle, and readers complete it.
-  for (genvar i = 0; i < NumJobCounters; i++) begin : g_counter
-    logic [HalfW:0] low_sum;
-
-    assign low_sum = {1'b0, counter_low[i]} + (HalfW + 1)'(increment[i]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        counter_low[i]   <= '0;
-        counter_high[i]  <= '0;
-        counter_carry[i] <= 1'b0;
-      end else if (clear) begin
-        counter_low[i]   <= '0;
-        counter_high[i]  <= '0;
-        counter_carry[i] <= 1'b0;
-      end else begin
-        counter_low[i]   <= low_sum[HalfW-1:0];
-        counter_carry[i] <= low_sum[HalfW];
-        counter_high[i]  <= counter_high[i] + HalfW'(counter_carry[i]);
-      end
-    end
-  end
+  avh_split_counters #(
+      .Count(NumJobCounters),
+      .HalfW(HalfW),
+      .IncW (IncW)
+  ) u_counters (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        ({NumJobCounters{clear}}),
+      .increment    (increment),
+      .counter_low  (counter_low),
+      .counter_high (counter_high),
+      .counter_carry(counter_carry)
+  );
 
   // STREAM ERRORS
-  // Two 16-bit halves with the carry between them in a flop. stream_count is
-  // a copy resolved one cycle later, which is always exact. Reset alone
-  // clears it.
-  localparam int unsigned WordHalfW = LiteDataW / 2;
-
-  logic [LaneCountW-1:0] stream_in_q;
-  logic [ WordHalfW-1:0] stream_low_q;
-  logic [ WordHalfW-1:0] stream_high_q;
-  logic                  stream_carry_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stream_in_q    <= '0;
-      stream_low_q   <= '0;
-      stream_high_q  <= '0;
-      stream_carry_q <= 1'b0;
-      stream_count   <= '0;
-    end else begin
-      stream_in_q <= stream_errors;
-      {stream_carry_q, stream_low_q} <= {1'b0, stream_low_q} + (WordHalfW + 1)'(stream_in_q);
-      stream_high_q <= stream_high_q + WordHalfW'(stream_carry_q);
-      stream_count <= {stream_high_q + WordHalfW'(stream_carry_q), stream_low_q};
-    end
-  end
-
-  assign stream_event = stream_in_q != '0;
+  avh_stream_count #(
+      .InW     (LaneCountW),
+      .CountW  (LiteDataW),
+      .Saturate(1'b0)
+  ) u_stream_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .errors    (stream_errors),
+      .count     (stream_count),
+      .event_seen(stream_event)
+  );
 
 endmodule

@@ -55,8 +55,8 @@ module avh_ingress_formal
       .stream_errors(stream_errors)
   );
 
-  assign in_valid   = u_ingress.stage_valid_q;
-  assign drop       = u_ingress.stage_valid_q && !u_ingress.forward;
+  assign in_valid   = u_ingress.stage_valid;
+  assign drop       = u_ingress.stage_valid && !u_ingress.forward;
   assign hash_valid = u_ingress.g_hash[0].u_hash_mix.valid_q;
   assign queued     = 4'(u_ingress.queued_q);
   assign held       = 4'(u_ingress.held_q);

@@ -20,6 +20,9 @@ work=$(mkdir -p "$out" && cd "$out" && pwd)/$id
 rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
 cp "$root/rtl/avh_pkg.sv" "$work/"
+mkdir -p "$work/common"
+cp "$root"/rtl/common/*.sv "$work/common/"
+common=$(echo "$work"/common/*.sv)
 cp "$root/$file" "$work/gold/$top.sv"
 cp "$root/$file" "$work/gate/$top.sv"
 
@@ -39,11 +42,11 @@ PY
 # 7,500 partitions at the default configuration, far too many to run.
 cat >"$work/$id.eqy" <<CFG
 [gold]
-read_slang --ignore-assertions $work/avh_pkg.sv $work/gold/$top.sv --top $top
+read_slang --ignore-assertions $work/avh_pkg.sv $common $work/gold/$top.sv --top $top
 prep -top $top
 
 [gate]
-read_slang --ignore-assertions $work/avh_pkg.sv $work/gate/$top.sv --top $top
+read_slang --ignore-assertions $work/avh_pkg.sv $common $work/gate/$top.sv --top $top
 prep -top $top
 
 [collect *]
