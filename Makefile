@@ -10,6 +10,10 @@ RTL_F := rtl/avh.f
 SIM_MODELS_F := rtl/avh_macros_sim.f
 TOPS := avh_hash_join avh_hash_join_reduced
 
+# The group-by block has a file list of its own
+GB_RTL_F := rtl/avh_gb.f
+GB_TOPS := avh_group_by
+
 include tools/tools.mk
 -include model/model.mk
 -include syn/syn.mk
@@ -55,6 +59,37 @@ elab:
 	@for top in $(TOPS); do \
 	  echo "elab $$top"; \
 	  $(ELAB_CHECK) || exit 1; \
+	done
+
+# GROUP-BY BLOCK
+LINT_GB_VERILATOR := $(GB_TOPS:%=lint-verilator-gb-%)
+LINT_GB_SLANG := $(GB_TOPS:%=lint-slang-gb-%)
+
+.PHONY: $(LINT_GB_VERILATOR) $(LINT_GB_SLANG) elab-gb
+
+lint-verilator: $(LINT_GB_VERILATOR)
+
+lint-slang: $(LINT_GB_SLANG)
+
+elab: elab-gb
+
+$(LINT_GB_VERILATOR): lint-verilator-gb-%:
+	@mkdir -p $(BUILD)/lint
+	@verilator --lint-only -Wall -Wno-fatal --top-module $* -F $(GB_RTL_F) -F $(SIM_MODELS_F) \
+	  rtl/avh_lint.vlt >$(BUILD)/lint/$*.log 2>&1; status=$$?; \
+	echo "verilator lint $*"; cat $(BUILD)/lint/$*.log; \
+	if [ $$status -ne 0 ] || grep -qE '%(Warning|Error)' $(BUILD)/lint/$*.log; then exit 1; fi
+
+$(LINT_GB_SLANG): lint-slang-gb-%:
+	@mkdir -p $(BUILD)/lint
+	@slang --top $* -F $(GB_RTL_F) -F $(SIM_MODELS_F) --error-limit=0 >$(BUILD)/lint/slang-$*.log 2>&1; \
+	status=$$?; echo "slang $*"; cat $(BUILD)/lint/slang-$*.log; exit $$status
+
+elab-gb:
+	@mkdir -p $(BUILD)/elab
+	@for top in $(GB_TOPS); do \
+	  echo "elab $$top"; \
+	  $(call ELAB_CHECK,$(GB_RTL_F),$$top) || exit 1; \
 	done
 
 # TESTS
