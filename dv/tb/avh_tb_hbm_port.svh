@@ -4,14 +4,15 @@ class avh_tb_hbm_port;
     tb_addr_t        addr;
     longint unsigned ready_at;
     bit [1:0]        resp;
-    bit [511:0]      data;
+    bit [1023:0]     data;
     int              beat;
+    int              beats;
   } read_t;
 
   typedef struct {
     tb_addr_t        addr;
-    bit [511:0]      data;
-    bit [63:0]       strb;
+    bit [1023:0]     data;
+    bit [127:0]      strb;
     longint unsigned ready_at;
     bit [1:0]        resp;
     bit              applied;
@@ -20,11 +21,13 @@ class avh_tb_hbm_port;
   typedef struct {
     bit [5:0] id;
     tb_addr_t addr;
+    int       beats;
   } aw_t;
 
   typedef struct {
-    bit [511:0] data;
-    bit [63:0]  strb;
+    bit [1023:0] data;
+    bit [127:0]  strb;
+    int          beats;
   } burst_t;
 
   // Error response as first presented
@@ -85,6 +88,8 @@ class avh_tb_hbm_port;
   longint unsigned          aw_count;       // never cleared
   longint unsigned          rlast_count;    // never cleared
   longint unsigned          rlast_ovf_count;
+  longint unsigned          w_beat_count;   // never cleared
+  longint unsigned          order_errors;   // bucket rule violations seen with bucket_bursts
 
   // A pseudo-channel reaches only its own table and overflow region
   function void check_region(string channel, tb_addr_t addr);
@@ -135,10 +140,78 @@ class avh_tb_hbm_port;
   endfunction
 
   function void check_ax(string kind, avh_pkg::avh_axi_ax_t ax);
+    if (knobs.bucket_bursts) begin
+      check_bucket_ax(kind, ax);
+      return;
+    end
     if (ax.len != 8'd1 || ax.size != 3'd5 || ax.burst != 2'b01 || ax.addr[5:0] != 6'd0 ||
         ax.cache != 4'd0 || ax.prot != 3'd0)
       tb_error($sformatf("%s %s: addr %h len %0d size %0d burst %0d cache %0d prot %0d, expected a 64-byte aligned INCR burst of len 1 size 5 cache 0 prot 0",
                          name(), kind, ax.addr, ax.len, ax.size, ax.burst, ax.cache, ax.prot));
+  endfunction
+
+  // BUCKET BURSTS
+  // Reads move a whole 128-byte bucket, writes a span of its 32-byte beats
+  static function tb_addr_t bucket_of(tb_addr_t addr);
+    return {addr[33:7], 7'd0};
+  endfunction
+
+  function void check_bucket_ax(string kind, avh_pkg::avh_axi_ax_t ax);
+    bit bad;
+    bad = ax.size != 3'd5 || ax.burst != 2'b01 || ax.cache != 4'd0 || ax.prot != 3'd0 || ax.addr[4:0] != 5'd0 ||
+          int'(ax.id) >= knobs.id_limit;
+    if (kind == "AR") bad |= ax.len != 8'd3 || ax.addr[6:5] != 2'd0;
+    else bad |= int'(ax.addr[6:5]) + int'(ax.len) > 3;
+    if (bad)
+      tb_error($sformatf("%s %s: addr %h len %0d size %0d burst %0d cache %0d prot %0d id %0d, expected INCR size 5 cache 0 prot 0 inside one 128-byte bucket (reads len 3 from its start), ID below %0d",
+                         name(), kind, ax.addr, ax.len, ax.size, ax.burst, ax.cache, ax.prot, ax.id, knobs.id_limit));
+  endfunction
+
+  // Writes to a bucket that have no B response yet, and the ID of the first
+  function int pending_writes(tb_addr_t bucket, output int id);
+    int count;
+    count = 0;
+    id = -1;
+    foreach (aw_q[i]) begin
+      if (bucket_of(aw_q[i].addr) == bucket) begin
+        if (count == 0) id = aw_q[i].id;
+        count++;
+      end
+    end
+    for (int i = 0; i < 64; i++) begin
+      for (int j = 0; j < wr_q[i].size(); j++) begin
+        if (bucket_of(wr_q[i][j].addr) == bucket) begin
+          if (count == 0) id = i;
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  function void check_bucket_order(string kind, avh_pkg::avh_axi_ax_t ax);
+    int id;
+    int count;
+    count = pending_writes(bucket_of(ax.addr), id);
+    if (count == 0) return;
+    if (kind == "AR") begin
+      order_errors++;
+      tb_error($sformatf("%s: read of bucket %h issued while %0d write(s) to it wait for B", name(),
+                         bucket_of(ax.addr), count));
+    end else if (id != int'(ax.id)) begin
+      order_errors++;
+      tb_error($sformatf("%s: write of bucket %h with ID %0d while a write with ID %0d to it waits for B", name(),
+                         bucket_of(ax.addr), ax.id, id));
+    end
+  endfunction
+
+  function bit [1023:0] read_bucket(tb_addr_t addr);
+    return {mem.read_line(bucket_of(addr) + 64), mem.read_line(bucket_of(addr))};
+  endfunction
+
+  function void write_bucket(tb_addr_t addr, bit [1023:0] data, bit [127:0] strb);
+    for (int half = 0; half < 2; half++)
+      if (strb[64*half+:64] != '0) mem.write_line(bucket_of(addr) + 64 * half, data[512*half+:512], strb[64*half+:64]);
   endfunction
 
   task run();
@@ -168,6 +241,7 @@ class avh_tb_hbm_port;
     int              id;
 
     // STABILITY
+    if (knobs.bucket_bursts && req.ar_valid && !ar_wait) check_bucket_order("AR", req.ar);
     if (ar_wait && (!req.ar_valid || req.ar != ar_prev))
       tb_error($sformatf("%s: ARVALID dropped or AR changed before ARREADY (was %h)", name(), ar_prev.addr));
     if (aw_wait && (!req.aw_valid || req.aw != aw_prev))
@@ -205,6 +279,7 @@ class avh_tb_hbm_port;
       rd.resp = mem.read_resp(req.ar.addr);
       rd.data = '0;
       rd.beat = 0;
+      rd.beats = knobs.bucket_bursts ? 4 : 2;
       rd_q[req.ar.id].push_back(rd);
       rd_total++;
     end
@@ -214,8 +289,8 @@ class avh_tb_hbm_port;
       id = rsp.r.id;
       if (rd_q[id].size() == 0) begin
         tb_error($sformatf("%s: R taken for ID %0d with nothing queued (model)", name(), id));
-      end else if (rd_q[id][0].beat == 0) begin
-        rd_q[id][0].beat = 1;
+      end else if (rd_q[id][0].beat < rd_q[id][0].beats - 1) begin
+        rd_q[id][0].beat++;
         r_open_id = id;
       end else begin
         rlast_count++;
@@ -232,15 +307,21 @@ class avh_tb_hbm_port;
       aw_t aw;
       check_ax("AW", req.aw);
       check_region("AW", req.aw.addr);
+      if (knobs.bucket_bursts) check_bucket_order("AW", req.aw);
       aw.id = req.aw.id;
       aw.addr = req.aw.addr;
+      aw.beats = knobs.bucket_bursts ? int'(req.aw.len) + 1 : 2;
       aw_q.push_back(aw);
       aw_accepted++;
       aw_count++;
     end
 
     // W
-    if (req.w_valid && rsp.w_ready) begin
+    if (req.w_valid && rsp.w_ready && knobs.bucket_bursts) begin
+      w_beat_count++;
+      take_bucket_w(req.w);
+    end else if (req.w_valid && rsp.w_ready) begin
+      w_beat_count++;
       if (req.w.last != (w_beats == 1))
         tb_error($sformatf("%s: WLAST %0d on beat %0d of a two-beat burst", name(), req.w.last, w_beats));
       if (req.w.strb != '1) tb_error($sformatf("%s: WSTRB %h, expected all set", name(), req.w.strb));
@@ -280,9 +361,44 @@ class avh_tb_hbm_port;
       wr.strb = burst.strb;
       wr.ready_at = tb_cycle + latency();
       wr.resp = mem.write_resp(aw.addr);
+      if (knobs.bucket_bursts) begin
+        if (burst.beats != aw.beats)
+          tb_error($sformatf("%s: write to %h has %0d W beats, AWLEN says %0d", name(), aw.addr, burst.beats,
+                             aw.beats));
+        wr.data = burst.data << (256 * aw.addr[6:5]);
+        wr.strb = burst.strb << (32 * aw.addr[6:5]);
+        wr.resp = mem.write_resp(bucket_of(aw.addr));
+      end
       wr.applied = 0;
       wr_q[aw.id].push_back(wr);
       wr_total++;
+    end
+  endfunction
+
+  // A burst ends at WLAST, and its length is checked when it meets its AW. Every beat
+  // carries a whole strobe or none, and the first and last beats of a span are written.
+  function void take_bucket_w(avh_pkg::avh_axi_w_t w);
+    if (w.strb != '1 && w.strb != '0)
+      tb_error($sformatf("%s: WSTRB %h on beat %0d, expected all set or all clear", name(), w.strb, w_beats));
+    if ((w_beats == 0 || w.last) && w.strb != '1)
+      tb_error($sformatf("%s: WSTRB %h on the %s beat of a span, expected all set", name(), w.strb,
+                         w_beats == 0 ? "first" : "last"));
+    if (w_beats == 0) begin
+      w_cur.data = '0;
+      w_cur.strb = '0;
+    end
+    if (w_beats < 4) begin
+      w_cur.data[256*w_beats+:256] = w.data;
+      w_cur.strb[32*w_beats+:32] = w.strb;
+    end else begin
+      tb_error($sformatf("%s: W burst longer than four beats", name()));
+    end
+    w_beats++;
+    if (w.last) begin
+      w_cur.beats = w_beats;
+      w_q.push_back(w_cur);
+      w_bursts++;
+      w_beats = 0;
     end
   endfunction
 
@@ -335,7 +451,8 @@ class avh_tb_hbm_port;
       end
       if (pick >= 0) begin
         if (rd_q[pick][0].beat == 0) begin
-          rd_q[pick][0].data = mem.read_line(rd_q[pick][0].addr);
+          if (knobs.bucket_bursts) rd_q[pick][0].data = read_bucket(rd_q[pick][0].addr);
+          else rd_q[pick][0].data = mem.read_line(rd_q[pick][0].addr);
           if (rd_q[pick][0].resp != TbRespOkay) begin
             read_errors_sent++;
             log_error(rd_q[pick][0].addr, 1'b0, rd_q[pick][0].resp);
@@ -345,7 +462,7 @@ class avh_tb_hbm_port;
         next.r.id = 6'(pick);
         next.r.data = rd_q[pick][0].data[256*rd_q[pick][0].beat+:256];
         next.r.resp = rd_q[pick][0].resp;
-        next.r.last = (rd_q[pick][0].beat == 1);
+        next.r.last = (rd_q[pick][0].beat == rd_q[pick][0].beats - 1);
       end
     end
 
@@ -364,8 +481,10 @@ class avh_tb_hbm_port;
       end
       if (pick >= 0) begin
         if (!wr_q[pick][0].applied) begin
-          if (wr_q[pick][0].resp == TbRespOkay)
-            mem.write_line(wr_q[pick][0].addr, wr_q[pick][0].data, wr_q[pick][0].strb);
+          if (wr_q[pick][0].resp == TbRespOkay && knobs.bucket_bursts)
+            write_bucket(wr_q[pick][0].addr, wr_q[pick][0].data, wr_q[pick][0].strb);
+          else if (wr_q[pick][0].resp == TbRespOkay)
+            mem.write_line(wr_q[pick][0].addr, wr_q[pick][0].data[511:0], wr_q[pick][0].strb[63:0]);
           else begin
             write_errors_sent++;
             log_error(wr_q[pick][0].addr, 1'b1, wr_q[pick][0].resp);

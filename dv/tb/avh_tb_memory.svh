@@ -12,6 +12,8 @@ class avh_tb_mem_knobs;
   bit          hold_ar = 1'b0;      // ARREADY forced low
   bit          hold_aw = 1'b0;      // AWREADY forced low
   bit          hold_w = 1'b0;       // WREADY forced low
+  bit          bucket_bursts = 1'b0;  // 128-byte buckets in bursts of 32-byte beats, with WSTRB
+  int unsigned id_limit = 64;       // IDs from 0 to id_limit - 1, with bucket_bursts
 
   function void set_random(int unsigned percent);
     ar_ready_pct = percent;

@@ -15,6 +15,11 @@ class avh_tb_stream_sink;
     this.scoreboard = scoreboard;
   endfunction
 
+  // Subclasses send the beats to a checker of their own
+  virtual function void take(bit [511:0] data, bit [63:0] keep, bit last);
+    scoreboard.take(data, keep, last);
+  endfunction
+
   task run();
     bit ready;
     forever begin
@@ -31,7 +36,7 @@ class avh_tb_stream_sink;
         tb_error("m_axis beat dropped or changed before TREADY");
       if (vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
         beats_taken++;
-        scoreboard.take(vif.tdata, vif.tkeep, vif.tlast);
+        take(vif.tdata, vif.tkeep, vif.tlast);
       end
       waiting = (vif.tvalid === 1'b1) && (vif.tready !== 1'b1);
       prev_data = vif.tdata;
