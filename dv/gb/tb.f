@@ -1,0 +1,12 @@
+-F ../../rtl/avh_gb.f
+-F ../../rtl/avh_macros_sim.f
++incdir+.
++incdir+../tb
+../tb/avh_tb_axi_if.sv
+../tb/avh_tb_stream_if.sv
+../tb/avh_tb_lite_if.sv
+../tb/avh_tb_ctrl_if.sv
+../tb/avh_tb_pkg.sv
+avh_gb_tb_pkg.sv
+avh_gb_tests_pkg.sv
+gb_tb_top.sv
