@@ -36,6 +36,11 @@ SKIP = re.compile(r"^\s*(//|/\*|\*|`|import|module|endmodule|input|output|parame
                   r"[a-z_]+_t\s+\w+;|assert|cover|property|end\b|begin\b|else\s*begin\b|"
                   r"for\s*\()|rst_n|begin\s*:\s*g_")
 UNITS = [
+    ("avh_gb_agg_", "aggregation engine"), ("avh_gb_apply", "aggregation engine"),
+    ("avh_gb_scan_", "scan engine"), ("avh_gb_collector", "record collector"),
+    ("avh_gb_channel", "group-by channel"), ("avh_gb_ingress", "group-by ingress"),
+    ("avh_gb_control", "group-by control"), ("avh_gb_csr", "group-by control"),
+    ("avh_gb_counters", "group-by control"),
     ("avh_build_", "build engine"), ("avh_probe_", "probe engine"),
     ("avh_router", "router"), ("avh_ingress", "ingress"), ("avh_hash_mix", "ingress"),
     ("avh_result_collector", "collector"), ("avh_control", "control"),

@@ -26,7 +26,9 @@ IFS=$'\t' read -r _ file line _ _ _ old new _ <<<"$row"
 copy=$out/$id
 rm -rf "$copy"
 mkdir -p "$copy"
-tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+# Build folders stay behind, the output folder among them: besides ./build a
+# tree may hold other build-* folders of many gigabytes.
+tar -C "$root" --exclude='./build' --exclude='./build-*' --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
 # MUTATE
 python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
