@@ -317,6 +317,8 @@ module avh_gb_channel
   assert property (@(posedge clk) disable iff (!rst_n) ctrl.stop |=> !rec_valid);
   a_err_extra_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !err_q.valid |-> err_q.extra == '0);
+  a_input_present :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !in_entry.absent);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -90,7 +90,7 @@ class avh_gb_test_registers extends avh_gb_test_directed;
     env.reg_write(TbRegIntStatus, GbTbIntAll);
 
     // UNMAPPED SPACE AND CHANNELS FROM C UP
-    unmapped = '{12'h018, 12'h01C, 12'h044, 12'h0FC, 12'h168, 12'h3FC, 12'h800, 12'hC00, 12'hFFC};
+    unmapped = '{12'h018, 12'h01C, 12'h044, 12'h07C, 12'h080, 12'h084, 12'h0FC, 12'h168, 12'h3FC, 12'h800, 12'hC00, 12'hFFC};
     for (int c = env.channels; c < 32; c++)
       for (int w = 0; w < 8; w += 3) unmapped.push_back(TbRegTableBaseLo + 12'(TbChannelStride * c + 4 * w));
     foreach (unmapped[i]) begin

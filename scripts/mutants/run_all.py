@@ -12,6 +12,8 @@ import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
+# Waived rows allowed per block. The group-by's rows are those of rtl/avh_gb_
+# files, every other row is the join's.
 MAX_WAIVED = 2
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 from regress import parse_list  # noqa: E402
@@ -94,7 +96,15 @@ def main():
     killed = len(rows) - len(survivors) - len(waived) - len(broken)
     print(f"{killed} killed, {len(waived)} waived, {len(survivors)} survived, "
           f"{len(broken)} did not run, of {len(rows)}, wall time {time.time() - start:.0f} s")
-    if survivors or broken or len(waived) > MAX_WAIVED:
+    by_id = {row["id"]: row for row in rows}
+    blocks = {}
+    for name in waived:
+        block = "group-by" if by_id[name]["file"].startswith("rtl/avh_gb_") else "join"
+        blocks.setdefault(block, []).append(name)
+    over = {block: names for block, names in blocks.items() if len(names) > MAX_WAIVED}
+    for block, names in over.items():
+        print(f"{block}: {len(names)} waived ({' '.join(names)}), at most {MAX_WAIVED}")
+    if survivors or broken or over:
         sys.exit(1)
 
 

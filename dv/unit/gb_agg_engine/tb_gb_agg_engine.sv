@@ -766,6 +766,49 @@ module tb_gb_agg_engine;
     end_job();
   endtask
 
+  // A chain looped back on itself in the job's epoch: the walk must end in a
+  // chain error once it has taken as many hops as the overflow region has buckets
+  task automatic test_chain_loop();
+    localparam int unsigned Region = 4;
+    int unsigned     index;
+    int unsigned     reads;
+    bucket_addr_t    loop;
+    avh_gb_bucket_t  image;
+    memory_mode(0);
+    start_job(3, '{fn: FnSum, signed_value: 1'b0}, '{fn: FnSum, signed_value: 1'b0}, Region);
+    index = $urandom_range(7);
+    loop  = bucket_addr_t'(OvfBase >> GbBucketAddrLsb);
+
+    // Full home bucket into a full overflow bucket that points at itself
+    image                 = '0;
+    image.hdr.epoch       = job.epoch;
+    image.hdr.count       = 2'(GbSlots);
+    image.hdr.next_valid  = 1'b1;
+    image.hdr.next        = OvfBase;
+    for (int unsigned s = 0; s < GbSlots; s++) begin
+      image.slot[s].key   = tb_key_at(index, job.log2_buckets);
+      image.slot[s].count = 1;
+    end
+    mem.poke(home_bucket(index), image);
+    for (int unsigned s = 0; s < GbSlots; s++) image.slot[s].key = tb_key_at(index, job.log2_buckets);
+    mem.poke(loop, image);
+
+    push(tb_key_at(index, job.log2_buckets));
+    wait_error();
+    reads = mem.read_count - read_base;
+    stop_job();
+    if (errors[0].code != ErrChain || errors[0].addr != OvfBase) begin
+      fail($sformatf("looped chain reported as %p, expected %s at %h", errors[0], "ErrChain",
+                     OvfBase));
+    end
+    if (reads > 1 + Region) begin
+      fail($sformatf("looped chain: %0d bucket reads before the error, at most %0d", reads,
+                     1 + Region));
+    end
+    if (mem.write_count != write_base) fail("looped chain: a bucket was written");
+    end_job();
+  endtask
+
   // Write error on a busy home bucket: its updates become uncertain
   task automatic test_write_error();
     int unsigned     index;
@@ -837,7 +880,7 @@ module tb_gb_agg_engine;
       end
     end else begin
       tests = '{"random", "functions", "hot", "g1", "g2", "g3", "overflow", "overflow_nostop",
-                "read_error", "write_error", "stop"};
+                "read_error", "write_error", "chain_loop", "stop"};
     end
 
     // The inverse hash must hold, or the G tests miss their buckets
@@ -867,6 +910,7 @@ module tb_gb_agg_engine;
         "overflow_nostop": test_overflow(0);
         "read_error": test_read_error();
         "write_error": test_write_error();
+        "chain_loop": test_chain_loop();
         "stop": test_stop();
         "cex_g1": test_cex_g1();
         "cex_v5": test_cex_v5();

@@ -397,6 +397,7 @@ module tb_gb_control;
   // TESTS
   task automatic test_refusals();
     logic [31:0] data;
+    int unsigned allowed[2] = '{1, 21};  // both ends of the range
     section = "refusals";
     set_valid_descriptor();
 
@@ -417,12 +418,14 @@ module tb_gb_control;
     refused_start(CauseLog2, "log2 22");
     write(RegJob, 32'h0000_B11F);
     refused_start(CauseLog2, "log2 31");
-    write(RegJob, 32'h0000_B115);
-    write(RegControl, CmdStart);
-    wait_state(StAggregate, "log2 21 is allowed");
-    write(RegControl, CmdAbort);
-    wait_state(StIdle, "abort after log2 21");
-    write(RegIntStatus, '1);
+    foreach (allowed[i]) begin
+      write(RegJob, 32'h0000_B100 | allowed[i]);
+      write(RegControl, CmdStart);
+      wait_state(StAggregate, $sformatf("log2 %0d is allowed", allowed[i]));
+      write(RegControl, CmdAbort);
+      wait_state(StIdle, $sformatf("abort after log2 %0d", allowed[i]));
+      write(RegIntStatus, '1);
+    end
     write(RegJob, 32'h0000_B10C);
 
     write_channel(3, 0, 32'h0040_0040);

@@ -392,6 +392,7 @@ module tb_gb_scan_engine;
     rst_n <= 1'b1;
     @(posedge clk);
     if (!idle) fail("not idle after reset");
+    if (done) fail("done after reset, before a scan");
     full_scan("after_reset", 7, 9, 4, 0, 50);
   endtask
 
@@ -450,6 +451,7 @@ module tb_gb_scan_engine;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
+    if (done) fail("done out of reset, before a scan");
 
     full_scan("basic", 6, 5, 0, 0, 100);
     full_scan("one_bucket", 1, 0, 0, 0, 100);
