@@ -75,9 +75,10 @@ bits 63:0 and the value in bits 127:64 of the lane. ``TKEEP[16*i +: 16]`` all
 set marks a tuple, all clear marks an empty lane. A lane with a mixed ``TKEEP``
 is dropped, counted in ``STREAM_ERRORS`` and raises the stream interrupt bit.
 ``TLAST`` closes a batch. Batches are counted and have no output of their own.
-A beat may hold no tuple. Input is taken only in the aggregate phase. In every
-other state, and from a finish command until the open batch's ``TLAST``
-has been taken, ``TREADY`` is low.
+A beat may hold no tuple. Input is taken only in the aggregate phase. After a
+finish command the rest of the open batch is taken, up to and including its
+``TLAST`` beat, and ``TREADY`` then stays low. In every other state
+``TREADY`` is low.
 
 Hash
 ----
@@ -193,14 +194,17 @@ bits       end marker field
 
 After a stop in the scan phase, a beat already presented stays valid until
 taken, the remaining records are discarded, and the marker follows with the
-aborted bit set. Every record of a scan is followed by that scan's marker, so
+aborted bit set. A stop that comes after the scan's normal marker has been
+formed, with every record sent, leaves that marker to close the packet, and
+no aborted marker follows. Every record of a scan is followed by that scan's marker, so
 no record of a stopped scan appears in the next scan's packet.
 
 Registers
 ---------
 
 AXI4-Lite, 32-bit registers at word-aligned byte addresses. Reads of an
-unmapped address return 0 with OKAY, and writes to it are ignored. The
+unmapped address return 0 with OKAY, and writes to it are ignored. A write
+with a partial strobe is answered OKAY and ignored. The
 descriptor registers (``JOB``, ``EPOCH`` and the channel block) can be
 written only in the idle and error states. A write at other times is
 ignored, sets ``CONFIG_ERR`` to 6 and raises the configuration interrupt bit.
@@ -219,7 +223,7 @@ address    name               access  fields
 0x028      ``ERR_INFO``       RO      code [3:0], channel [11:8], phase [17:16], valid [31]
 0x02C      ``ERR_ADDR_LO``    RO      address of the first error [31:0]
 0x030      ``ERR_ADDR_HI``    RO      address [33:32]
-0x034      ``ERR_COUNT``      RO      errors after the first, saturating at 2^32 - 1
+0x034      ``ERR_COUNT``      RO      errors after the first, modulo 2^32
 0x038      ``CONFIG_ERR``     RO      cause of the last refused command or write [3:0]
 0x03C      ``STREAM_ERRORS``  RO      lanes dropped for a mixed ``TKEEP``, saturating
 0x040      ``VERSION``        RO      major [31:16], minor [15:8], patch [7:0]; 0x00000100
@@ -274,9 +278,10 @@ Interrupt
 Job states and commands
 -----------------------
 
-A command is a write to ``CONTROL`` with exactly one bit set. A write with
-several bits set, or a command not allowed in the current state, is refused
-with cause 5. A refused command changes nothing but ``CONFIG_ERR`` and the
+A command is a write to ``CONTROL`` with exactly one bit set. A write of 0
+is ignored. A write with several bits set, with any of bits 31:4 set, or
+with a command not allowed in the current state, is refused with cause 5. A finish while a finish is pending is
+taken and changes nothing. A refused command changes nothing but ``CONFIG_ERR`` and the
 configuration interrupt bit.
 
 =====  ===========  ================================================================
@@ -312,7 +317,9 @@ are idle and no memory transaction is outstanding, sets table valid, and the
 scan starts. After the end marker has been taken the state is idle and the
 scan done interrupt bit is set.
 
-``rescan`` (idle or error): streams the last table again. It is refused with
+``rescan`` (idle or error): streams the last table again. The error
+registers are kept, so the marker of a rescan of a table whose job captured
+an error has its error bit set. It is refused with
 cause 7 while a marker is pending, and with cause 8 unless table valid is set.
 Table valid is set when a job's drain completes, and cleared by a start and
 by any write to a descriptor register.
@@ -347,15 +354,17 @@ records. An error after the first one in the same job is counted only.
 Stops
 -----
 
-On abort or error the input is held and the router flushed. The aggregation
-engines write back every image holding applied updates and drop tuples not
-yet applied, counting them. The scan engines issue nothing new and discard
+On abort or error the input is held. The aggregation engines write back
+every image holding applied updates and drop every tuple not yet applied,
+including those still in the router, counting them. The scan engines issue nothing new and discard
 what lands. Record queues are flushed, while a beat already presented stays
 valid until taken. A stop in the scan phase then sends the aborted end marker.
 The stop completes without waiting for the stream, and start and rescan are
 refused until the marker has been taken. After a stop the table is consistent:
 every group is in one slot of its home chain, and the counts add up as given
-under "Registers".
+under "Registers". A stop can leave the last bucket of a chain empty, when the
+bucket was linked for tuples that the stop then dropped. Such a bucket carries
+the job's epoch and count 0, and it is counted in ``OVERFLOW_TAKEN``.
 
 Memory ports
 ------------
@@ -402,7 +411,9 @@ stream ``TREADY``, the register port's ready signals and the memory ports'
 ``RREADY`` and ``BREADY`` are low. Every register and counter returns to its
 reset value (zero, except ``ID``, ``CAPABILITY`` and ``VERSION``), the state
 is idle and table valid is clear. Memory is not touched. The register port
-takes a transfer in the first cycle after the synchronized release.
+takes a transfer in the first cycle after the synchronized release. The
+synchronizer has two stages, so that is at the latest the fourth cycle after
+``rst_n`` rises.
 Transactions outstanding at the reset are abandoned, so the memory model must
 be reset with the block.
 

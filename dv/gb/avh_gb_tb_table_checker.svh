@@ -60,7 +60,9 @@ class avh_gb_tb_table_checker;
           if (header[31:19] != '0 || header[255:66] != '0)
             problem($sformatf("channel %0d: bucket %h header %h has reserved bits set", c, addr, header[65:0]));
           count = header[17:16];
-          if (count == 0 && length > 1) problem($sformatf("channel %0d: overflow bucket %h is empty", c, addr));
+          // A stop may leave the last overflow bucket of a chain linked and empty
+          if (count == 0 && length > 1 && (exact || header[18]))
+            problem($sformatf("channel %0d: overflow bucket %h is empty", c, addr));
           if (header[18] && count != GbTbSlots)
             problem($sformatf("channel %0d: bucket %h links on with %0d slots in use", c, addr, count));
           if (count != 0) buckets_used++;
