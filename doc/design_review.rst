@@ -283,3 +283,82 @@ about it and the test or run that covers it. Test names are those of
        term, and the engine idle proof checks that no count step is on the
        way while the engine is idle.
      - ``drain/probe_engine.sby prove``
+
+Group-by engine
+---------------
+
+The group-by plan was reviewed in the same way before its RTL, by reviewers
+who had only the requirements and the plan. G1 to G5 are their cases. The
+Murphi model of the aggregation engine (*Protocol models*, section
+*Aggregation engine*) runs a faulty variant for each of G1 to G3 and must
+fail on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - G1
+     - Home bucket H is full (K1, K2, K3) with no next bucket, and its pass
+       list is [new key K4, K2]. K4 takes an overflow bucket O mid-pass, the
+       engine goes on in O's fresh image, and K2 is compared only with O and
+       created there a second time. The scan emits K2 twice.
+     - high
+     - A tuple with no match in a full bucket goes to the hop list. At the
+       end of the turn the entry takes the overflow bucket, links it in the
+       image it writes back and applies the hop list to a fresh image, so
+       every tuple of a hop list has been compared with every earlier bucket
+       of the chain.
+     - ``make model`` (variant 1), ``tb_gb_agg_g1``, ``tb_gb_agg_cex_g1``,
+       ``gb_review_g1``, and the table checker of every top-level test
+   * - G2
+     - Chain H to B2. A K2 tuple walks to B2, the pass ends, and B2's write
+       waits for its B. A new K2 tuple hits the entry, which has left home,
+       and waits in the next-pass list. The home re-read was an event at
+       pass end, which has passed, so the tuple is never applied and the
+       drain hangs.
+     - high
+     - The home re-read is a state rule: away from home, next-pass list not
+       empty, no pass queued or running, no read outstanding and every write
+       answered, with the same-cycle append seen through a bypass.
+     - ``make model`` (variant 2), ``tb_gb_agg_g2``, ``tb_gb_agg_cex_g2``,
+       ``tb_gb_agg_cex_v4``, ``tb_gb_agg_cex_v6``, ``gb_review_g2``, and the
+       drain of every top-level test
+   * - G3
+     - H (full, holding hot key K1) links to B2. The pass list is [new key
+       Kx, 20 K1 tuples] and the turn bound is 16. Kx goes to the hop list,
+       the turn ends, the entry reads B2, and the K1 tuples left in the pass
+       list are applied to B2, creating K1 a second time.
+     - high
+     - A home-open bit per entry, set at allocation and at each home
+       re-read and cleared at the commit to a hop. Tuples join the pass only
+       while it is set. At the commit the rest of the pass list moves to the
+       head of the next-pass list.
+     - ``make model`` (variants 3 and 5), ``tb_gb_agg_g3``,
+       ``tb_gb_agg_cex_v5``, ``gb_review_g3``
+   * - G4
+     - Zipf 1.0 at 1.5 tuples per cycle: each hot-key tuple is a pass of its
+       own and each write-back is four W beats, so the hottest channel needs
+       about one W beat per cycle and the target can be missed.
+     - medium
+     - A write-back carries only the span from the first to the last changed
+       beat, with WSTRB clear on unchanged beats inside it. An update of an
+       existing group writes one beat.
+     - ``perf_gb_zipf`` (tuples per cycle and W beats per tuple),
+       ``gb_review_g4``, and the memory model's span and strobe check in
+       every top-level test
+   * - G5
+     - The sink is stalled during a scan and the output register holds a
+       beat of two records. An abort flushes the queues and the held beat
+       stays valid. A rescan then emits those groups again behind the held
+       beat in the same packet, before an end marker that counts N groups.
+     - medium
+     - A stop in the scan sends an end marker flagged as aborted, with
+       TLAST, behind the held beat. A record beat waiting behind the held
+       one is dropped. Start and rescan are refused until that marker has
+       been taken.
+     - ``gb_abort_scan_stall``, ``tb_gb_collector``
