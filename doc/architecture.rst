@@ -303,6 +303,20 @@ open entries are compared on lookup. A probe that finds no open entry for its
 bucket allocates a new one. Probes wait in a 128-slot buffer as one list per
 entry, the tuple in 1R1W RAM and links, matched flags and tags in flops.
 
+The engine takes one probe per cycle into lookup stage 1. A probe that may
+need an entry reserves an entry credit and a slot credit as it is taken.
+``in_ready`` is formed from flops only: both credits nonzero and an empty
+skid entry behind stage 1. Stage 1 waits only while an absent record of an
+anti join waits for its turn at the output. A probe taken in such a cycle is
+held in the skid entry and moves to stage 1 when it frees, and ``in_ready``
+stays low while the skid entry is full. The stage 2 stall is therefore kept
+off the path from acceptance to the credit registers. The skid entry adds no
+latency, because a probe reaches stage 1 in the cycle after it is taken
+whenever stage 1 moves. A stop or an error halt of the engine acts through
+one drop register per engine, set in the cycle after either. Drop empties
+the skid entry, the lookup stages and the buffer, and the table frees each
+entry as its read ends.
+
 When both beats of a bucket have landed, the walk compares one waiting probe
 per cycle with the valid slots and writes one record per cycle into the
 result queue. With ``next_valid`` set the entry reads the next bucket with the
@@ -403,9 +417,10 @@ idle term without a flop of its own, or the snapshot would mix two cycles.
        address queued or presented, write record, owed done token, error
        or event waiting
    * - probe engine
-     - entry table free with no read presented, probe buffer empty, input
-       stages empty, walk stages (dispatch, compare, emit, chain decision)
-       empty, output queue empty, no owed done token, error waiting
+     - entry table free with no read presented, probe buffer empty, skid
+       entry and both lookup stages empty, walk stages (dispatch, compare,
+       emit, chain decision) empty, output queue empty, no owed done token,
+       error waiting
    * - collector
      - pick stage, token sums, output register and skid empty, no abort
        marker starting, and no ``batch_closed`` or ``emitted`` pending

@@ -749,6 +749,13 @@ assertions already sample. ``tb_top`` therefore pulses the synchronized reset
 high and low before the port reset falls, and every unit is cleared before the
 first clock edge.
 
+Before that pulse the logic is evaluated once on unknown register values. A
+``unique case`` that decodes a register must therefore be reached only under
+a valid bit that is cleared by reset. The probe walk decodes the join type only
+for a probe in its emit stage, and an assertion checks in every cycle after
+reset that the join type is known. A top-level run of either build prints no
+``unique case`` warning.
+
 ``make test`` runs the list on both builds. One test runs with the file list
 ``dv/tb/tb.f`` (paths relative to the list, so it is read with ``-F``), top
 ``tb_top``, ``+TEST=<name>`` and ``-DAVH_REDUCED`` for the reduced build.

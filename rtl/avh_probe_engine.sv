@@ -42,19 +42,16 @@ module avh_probe_engine
   // Stop, the join type, the epoch and the table base reach every channel
   // over long wires, so they are registered here before any logic. Stop then
   // takes effect a cycle late, which only delays the end of issue by a cycle.
-  logic                     stop_q;
   avh_join_e                join_type_q;
   logic      [  EpochW-1:0] epoch_q;
   logic      [AxiAddrW-1:0] table_base_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stop_q       <= 1'b0;
       join_type_q  <= JoinInner;
       epoch_q      <= '0;
       table_base_q <= '0;
     end else begin
-      stop_q       <= stop;
       join_type_q  <= join_type;
       epoch_q      <= epoch;
       table_base_q <= chan_cfg.table_base;
@@ -70,20 +67,26 @@ module avh_probe_engine
 
   // STOP AND HALT
   // An error of this engine halts it like a stop until the phase ends, so no
-  // record or token of the failing job follows the error.
+  // record or token of the failing job follows the error. Drop is registered
+  // with the halt folded in. A register of stop alone is the same in every
+  // channel, and synthesis merged the 16 copies into one flop that drove the
+  // drop logic of all channels.
   logic drop;
+  logic drop_q;
   logic halted_q;
+  logic halted_next;
   logic err_event;
 
-  assign drop = stop_q || halted_q;
+  assign halted_next = !phase_start && active && (halted_q || err_event);
+  assign drop        = drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       halted_q <= 1'b0;
-    end else if (phase_start || !active) begin
-      halted_q <= 1'b0;
-    end else if (err_event) begin
-      halted_q <= 1'b1;
+      drop_q   <= 1'b0;
+    end else begin
+      halted_q <= halted_next;
+      drop_q   <= stop || halted_next;
     end
   end
 
@@ -182,31 +185,51 @@ module avh_probe_engine
 
   // INPUT
   // Every probe that may need an entry reserves one, and a slot, as it is taken,
-  // so the lookup stages never stall on resources.
+  // so the lookup stages never stall on resources. A probe taken while stage 1
+  // stalls waits in a skid entry, so acceptance and the reservation are decided
+  // from flops and never see the stage 2 stall.
   logic                         in_take;
   logic                         in_probe;
   logic                         s1_valid_q;
   avh_entry_t                   s1_q;
+  logic                         s1_free;
+  logic                         s1_open;
   logic                         s1_go;
   logic                         s2_stall;
+  logic                         skid_valid_q;
+  avh_entry_t                   skid_q;
 
-  assign in_ready = active && (drop || (!(s1_valid_q && s2_stall) && entry_ok && slot_ok));
+  assign in_ready = active && (drop || (!skid_valid_q && entry_ok && slot_ok));
   assign in_take  = in_valid && in_ready && !drop;
   assign in_probe = !in_entry.token && !in_entry.absent;
+  assign s1_free  = !s1_valid_q || s1_go;
+  assign s1_open  = !s1_valid_q || !s2_stall;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
+      s1_valid_q   <= 1'b0;
+      skid_valid_q <= 1'b0;
     end else if (drop) begin
-      s1_valid_q <= 1'b0;
-    end else if (!s1_valid_q || s1_go) begin
-      s1_valid_q <= in_take;
+      s1_valid_q   <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (s1_free) begin
+      s1_valid_q   <= skid_valid_q || in_take;
+      skid_valid_q <= 1'b0;
+    end else if (in_take) begin
+      skid_valid_q <= 1'b1;
     end
   end
 
+  // The data registers leave drop out of their enables, because drop clears
+  // the valid bits, which keeps both registers off the drop net.
   always_ff @(posedge clk) begin
-    if (in_take) begin
+    if (s1_open && skid_valid_q) begin
+      s1_q <= skid_q;
+    end else if (s1_open && in_valid) begin
       s1_q <= in_entry;
+    end
+    if (!s1_open && !skid_valid_q && in_valid) begin
+      skid_q <= in_entry;
     end
   end
 
@@ -278,6 +301,7 @@ module avh_probe_engine
   logic               bypass_join;
   logic [Entries-1:0] join_sel;
   logic               s2_commit;
+  logic               s2_lookup;  // only absent records stall, so a lookup never waits
   logic               s2_join;
   logic               s2_alloc;
   logic               absent_record;
@@ -288,8 +312,9 @@ module avh_probe_engine
   assign absent_record = s2_valid_q && s2_absent_q && (join_type_q == JoinAnti) && !drop;
   assign s2_stall      = absent_record && !grant_absent;
   assign s2_commit     = s2_valid_q && !s2_stall && !drop;
-  assign s2_join       = s2_commit && s2_normal_q && (bypass_join || s2_hit_any_q);
-  assign s2_alloc      = s2_commit && s2_normal_q && !(bypass_join || s2_hit_any_q);
+  assign s2_lookup     = s2_valid_q && s2_normal_q && !drop;
+  assign s2_join       = s2_lookup && (bypass_join || s2_hit_any_q);
+  assign s2_alloc      = s2_lookup && !(bypass_join || s2_hit_any_q);
 
   always_comb begin
     join_sel = hit_open;
@@ -640,8 +665,8 @@ module avh_probe_engine
 
   // IDLE
   assign idle = table_idle && buffer_empty && !s1_valid_q && !s2_valid_q && !walk_busy &&
-      (out_count == '0) && !batches_owed && !r_err_q && !chain_err_q && !r_err_d_q &&
-      !chain_err_d_q && !err_q.valid;
+      !skid_valid_q && (out_count == '0) && !batches_owed && !r_err_q && !chain_err_q &&
+      !r_err_d_q && !chain_err_d_q && !err_q.valid;
 
   // Response fields a read-only engine never looks at
   /* verilator lint_off UNUSEDSIGNAL */
@@ -687,6 +712,16 @@ module avh_probe_engine
       (PendW + TagW)'(s2_valid_q && s2_normal_q));
   a_err_active :
   assert property (@(posedge clk) disable iff (!rst_n) !(r_err && !active));
+  a_lookup_not_absent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_valid_q |-> !(s2_normal_q && s2_absent_q));
+  a_drop_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) halted_q |-> drop);
+  a_skid_behind_s1 :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> s1_valid_q);
+  a_skid_on_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && !drop && s1_valid_q && !s1_go |=> skid_valid_q);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

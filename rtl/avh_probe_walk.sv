@@ -237,16 +237,21 @@ module avh_probe_walk
     want        = 1'b0;
     last_record = 1'b1;
     rec_data    = e_tuple_q;
-    unique case (join_type)
-      JoinInner: begin
-        want        = (e_rest_q != '0);
-        last_record = ((e_rest_q & ~rest_low) == '0);
-        rec_data    = {e_tuple_q[TupleW-1:KeyW], rest_payload};
-      end
-      JoinSemi:  want = e_end_q && e_once_q && matched_any;
-      JoinAnti:  want = e_end_q && e_once_q && !matched_any;
-      JoinCount: want = 1'b0;
-    endcase
+    // The join type is decoded only for a probe in the emit stage. Before the
+    // first reset the simulator holds it unknown, and a_join_type_known checks
+    // it in every cycle after.
+    if (e_valid_q) begin
+      unique case (join_type)
+        JoinInner: begin
+          want        = (e_rest_q != '0);
+          last_record = ((e_rest_q & ~rest_low) == '0);
+          rec_data    = {e_tuple_q[TupleW-1:KeyW], rest_payload};
+        end
+        JoinSemi:  want = e_end_q && e_once_q && matched_any;
+        JoinAnti:  want = e_end_q && e_once_q && !matched_any;
+        JoinCount: want = 1'b0;
+      endcase
+    end
   end
 
   assign rec_valid    = e_valid_q && want && !drop;
@@ -310,6 +315,8 @@ module avh_probe_walk
   assert property (@(posedge clk) disable iff (!rst_n) c_valid_q && !c_take && !drop |=> $stable(
       bucket
   ));
+  a_join_type_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(join_type));
   a_chain_one_way :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {hop_valid, chain_err, release_valid}

@@ -72,6 +72,8 @@ module avh_probe_engine_props
   logic         [    Entries-1:0]             ent_rd_err;
   logic                                       s1_valid;
   avh_entry_t                                 s1_entry;
+  logic                                       skid_valid;
+  avh_entry_t                                 skid_entry;
   logic                                       s2_valid;
   logic                                       s2_normal;
   logic                                       s2_absent;
@@ -194,6 +196,8 @@ module avh_probe_engine_props
       .ent_rd_err      (ent_rd_err),
       .s1_valid        (s1_valid),
       .s1_entry        (s1_entry),
+      .skid_valid      (skid_valid),
+      .skid_entry      (skid_entry),
       .s2_valid        (s2_valid),
       .s2_normal       (s2_normal),
       .s2_absent       (s2_absent),
@@ -425,14 +429,18 @@ module avh_probe_engine_props
       end
     end
     reserved = SumW'(s1_valid && !s1_entry.token && !s1_entry.absent) +
-        SumW'(s2_valid && s2_normal);
+        SumW'(skid_valid && !skid_entry.token && !skid_entry.absent) + SumW'(s2_valid && s2_normal);
   end
 
   // Without the channel the engine holds nothing
   h_inactive :
   assert property (@(posedge clk)
-    !rst_n || active || ((&ent_free) && !ar_held && !s1_valid && !s2_valid && !d_valid &&
-      !c_valid && !e_valid && !chain_valid && (land_count == '0)));
+    !rst_n || active || ((&ent_free) && !ar_held && !s1_valid && !skid_valid && !s2_valid &&
+      !d_valid && !c_valid && !e_valid && !chain_valid && (land_count == '0)));
+  h_drop_halted :
+  assert property (@(posedge clk) !rst_n || !halted || drop);
+  h_skid_behind_s1 :
+  assert property (@(posedge clk) !rst_n || !skid_valid || s1_valid);
   h_s2_kind :
   assert property (@(posedge clk) !rst_n || !s2_valid || !(s2_normal && s2_absent));
   h_flags :
@@ -606,18 +614,22 @@ module avh_probe_engine_props
   logic [ProbeCountW-1:0] probes_held;
   logic [CreditW-1:0] slots_free;
   logic s1_normal;
+  logic skid_normal;
   logic [PlaceW-1:0] places[NumTags];
 
   always_comb begin
-    s1_normal  = s1_valid && !s1_entry.token && !s1_entry.absent;
-    slots_free = '0;
+    s1_normal   = s1_valid && !s1_entry.token && !s1_entry.absent;
+    skid_normal = skid_valid && !skid_entry.token && !skid_entry.absent;
+    slots_free  = '0;
     for (int unsigned s = 0; s < Slots; s++) begin
       slots_free += CreditW'(buf_free[s]);
     end
-    probes_held = ProbeCountW'(s1_valid && !s1_entry.token) + ProbeCountW'(s2_valid && s2_absent) +
+    probes_held = ProbeCountW'(s1_valid && !s1_entry.token) +
+        ProbeCountW'(skid_valid && !skid_entry.token) + ProbeCountW'(s2_valid && s2_absent) +
         ProbeCountW'(Slots) - ProbeCountW'(slots_free);
     for (int unsigned t = 0; t < NumTags; t++) begin
       places[t] = PlaceW'(s1_valid && s1_entry.batch_end && (s1_entry.tag == TagW'(t))) +
+          PlaceW'(skid_valid && skid_entry.batch_end && (skid_entry.tag == TagW'(t))) +
           PlaceW'(s2_valid && s2_end && (s2_tag == TagW'(t))) +
           PlaceW'(batch_mark && (batch_tag == TagW'(t))) + PlaceW'(batch_end[t]);
       for (int unsigned k = 0; k < 2; k++) begin
@@ -632,7 +644,8 @@ module avh_probe_engine_props
   h_probes :
   assert property (@(posedge clk) !rst_n || (probes_q == probes_held));
   h_slot_credit :
-  assert property (@(posedge clk) !rst_n || (buf_credit + CreditW'(s1_normal) == slots_free));
+  assert property (@(posedge clk)
+    !rst_n || (32'(buf_credit) + 32'(s1_normal) + 32'(skid_normal) == 32'(slots_free)));
   h_slot_cand :
   assert property (@(posedge clk)
     !rst_n || (slot_cand_valid ? (buf_free[slot_cand] && (slot_cand_hot == (Slots'(1) << slot_cand))) :
@@ -646,8 +659,8 @@ module avh_probe_engine_props
   assert property (@(posedge clk) !rst_n || !flush_last_q || (owed_q == '0));
   h_flush_ends_quiet :
   assert property (@(posedge clk)
-    !rst_n || !flush_last_q || stop || drop || (!s1_valid && !s2_valid && !batch_mark &&
-      (batch_end == '0) && (out_count == '0)));
+    !rst_n || !flush_last_q || stop || drop || (!s1_valid && !skid_valid && !s2_valid &&
+      !batch_mark && (batch_end == '0) && (out_count == '0)));
   h_ram :
   assert property (@(posedge clk) !rst_n || !ram_read_q || c_valid);
   h_events :

@@ -37,6 +37,8 @@ CASES = [
      "(out_count == '0) && ", "", "fail"),
     ("probe_walk", "probe_engine", "avh_probe_engine.sv",
      "!s2_valid_q && !walk_busy &&", "!s2_valid_q &&", "pass"),
+    ("probe_skid", "probe_engine", "avh_probe_engine.sv",
+     "!skid_valid_q && (out_count", "(out_count", "pass"),
 ]
 
 

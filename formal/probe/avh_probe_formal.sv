@@ -41,6 +41,8 @@ module avh_probe_formal
     // Lookup stages and entry credits
     output logic                     s1_valid,
     output avh_entry_t               s1_entry,
+    output logic                     skid_valid,
+    output avh_entry_t               skid_entry,
     output logic                     s2_valid,
     output logic                     s2_normal,
     output logic                     s2_absent,
@@ -170,6 +172,8 @@ module avh_probe_formal
 
   assign s1_valid = u_probe.s1_valid_q;
   assign s1_entry = u_probe.s1_q;
+  assign skid_valid = u_probe.skid_valid_q;
+  assign skid_entry = u_probe.skid_q;
   assign s2_valid = u_probe.s2_valid_q;
   assign s2_normal = u_probe.s2_normal_q;
   assign s2_absent = u_probe.s2_absent_q;

@@ -76,6 +76,8 @@ module avh_probe_props
   logic         [       Entries-1:0]             ent_rd_err;
   logic                                          s1_valid;
   avh_entry_t                                    s1_entry;
+  logic                                          skid_valid;
+  avh_entry_t                                    skid_entry;
   logic                                          s2_valid;
   logic                                          s2_normal;
   logic                                          s2_absent;
@@ -189,6 +191,8 @@ module avh_probe_props
       .ent_rd_err      (ent_rd_err),
       .s1_valid        (s1_valid),
       .s1_entry        (s1_entry),
+      .skid_valid      (skid_valid),
+      .skid_entry      (skid_entry),
       .s2_valid        (s2_valid),
       .s2_normal       (s2_normal),
       .s2_absent       (s2_absent),
@@ -413,14 +417,18 @@ module avh_probe_props
       end
     end
     reserved = SumW'(s1_valid && !s1_entry.token && !s1_entry.absent) +
-        SumW'(s2_valid && s2_normal);
+        SumW'(skid_valid && !skid_entry.token && !skid_entry.absent) + SumW'(s2_valid && s2_normal);
   end
 
   // Without the channel the engine holds nothing
   h_inactive :
   assert property (@(posedge clk)
-    !rst_n || active || ((&ent_free) && !ar_held && !s1_valid && !s2_valid && !d_valid &&
-      !c_valid && !e_valid && !chain_valid && (land_count == '0)));
+    !rst_n || active || ((&ent_free) && !ar_held && !s1_valid && !skid_valid && !s2_valid &&
+      !d_valid && !c_valid && !e_valid && !chain_valid && (land_count == '0)));
+  h_drop_halted :
+  assert property (@(posedge clk) !rst_n || !halted || drop);
+  h_skid_behind_s1 :
+  assert property (@(posedge clk) !rst_n || !skid_valid || s1_valid);
   h_s2_kind :
   assert property (@(posedge clk) !rst_n || !s2_valid || !(s2_normal && s2_absent));
   h_flags :
