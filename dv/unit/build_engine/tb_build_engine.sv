@@ -325,7 +325,9 @@ module tb_build_engine;
     check(1);
   endtask
 
-  // Insert rate of one channel at the build target's memory latency, keys over 2^14 buckets
+  // Insert rate of one channel at the build target's memory latency, keys over 2^14 buckets.
+  // The requirements set the build rate of the whole block only, which
+  // perf_build checks, so this figure is printed without a target.
   task automatic test_rate();
     index_q_t        indices;
     longint unsigned first;
@@ -343,8 +345,7 @@ module tb_build_engine;
     wait (in_valid && in_ready);
     first = cycle;
     wait (board.tokens_seen == 1);
-    $display("PERF build_engine_rate inserts_per_cycle=%0.3f target=0.125",
-             4096.0 / real'(cycle - first));
+    $display("PERF build_engine_rate inserts_per_cycle=%0.3f", 4096.0 / real'(cycle - first));
     finish_phase();
     check(1);
   endtask
