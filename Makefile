@@ -97,7 +97,7 @@ elab-gb:
 # when there is one for every selected test, else those matching TEST_FIRST,
 # in that order. The tests of one configuration share a compile cache in SIM_CACHE,
 # whose folder names change with every source file.
-TEST_FIRST ?= perf_ input_pressure build_stop_offsets stress_random bloom_anti_flood error_random stop_offsets probe_err_count abort_sweep \
+TEST_FIRST ?= perf_ input_pressure build_stop_offsets gb_stress stress_random bloom_anti_flood error_random stop_offsets probe_err_count abort_sweep \
   bloom_stale abort_ready_low hot_key reset_phases
 # The tests matching TEST_LONG run with SIM_TEMPLATE_LONG.
 TEST_LONG ?= ^perf_
