@@ -356,7 +356,10 @@ module avh_gb_agg_turn
       pf_entry_q <= '0;
       pf_have_q  <= '0;
       pf_asked_q <= '0;
-    end else if (start) begin
+    end else if (start || (ar_push && (ar_push_entry == pf_entry_q))) begin
+      // A read into the row empties the buffer, as it drops the kept image.
+      // A stop flushes the queue and can leave the buffer full for an entry
+      // that the next job allocates again.
       pf_have_q  <= '0;
       pf_asked_q <= '0;
     end else begin
@@ -522,6 +525,9 @@ module avh_gb_agg_turn
   assert property (@(posedge clk) disable iff (!rst_n)
     apply_load && !apply_fresh |-> prefetched &&
       ((store_left_q == '0) || (store_entry_q != queue_entry)));
+  a_no_read_for_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_push && queue_valid |-> ar_push_entry != queue_entry);
   a_store_or_read :
   assert property (@(posedge clk) disable iff (!rst_n) (ram_store & ram_read) == '0);
   a_commit_has_hops :
