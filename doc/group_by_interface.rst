@@ -22,16 +22,16 @@ Configuration
 
 The block is built from one configuration, ``avh_gb_pkg::avh_gb_cfg_t``.
 
-================  ============  ============  ============================================
+================  ============  ============  ===================================================================
 field             default       layout size   meaning
-================  ============  ============  ============================================
+================  ============  ============  ===================================================================
 ``channels``      16            2             channels and memory ports, 2 to 16, a power of two
 ``entries``       64            16            in-flight entries per channel, 4 to 64, a power of two
 ``slots``         128           32            tuple buffer slots per channel
 ``router_depth``  16            8             entries of each channel's input queue
 ``record_depth``  14            8             entries of each channel's record queue
-``turn_limit``    32            32            updates in one apply turn
-================  ============  ============  ============================================
+``turn_limit``    32            32            updates in one apply turn while other work waits (255 otherwise)
+================  ============  ============  ===================================================================
 
 We write ``C`` for ``channels`` and ``c`` for a channel number below.
 
@@ -332,7 +332,9 @@ Errors
 ------
 
 An error stops the job as an abort does, and the state after the stop is
-error, with the error interrupt bit set instead of stop done. The first
+error, with the error interrupt bit set instead of stop done. An error
+reported while the stop of an abort is still finishing makes it an error
+stop in the same way. The first
 error's code, channel, phase and address are captured in ``ERR_INFO`` and
 ``ERR_ADDR``, and later ones are counted in ``ERR_COUNT``.
 
@@ -380,7 +382,11 @@ span. An update of an existing group changes its slot beat only. A new group
 changes the header and its slot. Two writes to one bucket carry the same ID,
 so they complete in order. A channel reads a bucket only after every write it
 issued to that bucket has its B response. A channel addresses only its own
-table and overflow region. A memory transaction is outstanding from the first
+table and overflow region, as long as every bucket with the job's epoch in
+them was written by the block in this job (software zeroes a region before it
+reuses an epoch on it). The next-bucket address of a chain is not checked
+against the region, so a corrupt chain can lead a read elsewhere before the
+chain error stops the job. A memory transaction is outstanding from the first
 cycle its ``VALID`` is raised until its response is taken. A drain or stop
 completes only when no ``VALID`` is raised and nothing is outstanding.
 

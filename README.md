@@ -276,6 +276,7 @@ Features:
   described for software in `sw/avh_gb_regs.h`.
 - Every memory, stream and register port registered, as in the join.
 
+The microarchitecture as built is described in `doc/group_by_architecture.rst`.
 The specification is `doc/group_by_interface.rst`. The review findings G1 to
 G5 are in `doc/design_review.rst`, and the Murphi model of the aggregation
 engine's protocol is described in `model/README.rst`.
@@ -484,6 +485,13 @@ rows per block.
   write response.
 - A stop can leave the last overflow bucket of a chain linked and empty, as
   the specification allows. The scan skips it.
+- The next-bucket address read from a bucket header is not checked against
+  the channel's regions. A corrupt chain that carries the job's epoch (a
+  region reused with an epoch without being zeroed first) can lead a read
+  outside the channel's regions before the chain error stops the job.
+- A turn of the aggregation engine ends at the turn limit (32) only while
+  other work waits. A turn alone runs up to 255 updates, which the one-key
+  target needs.
 - An error reported by a channel in the last cycles before the end marker is
   formed can be missing from the marker's error flag, although it is
   captured in `ERR_INFO` and stops the job.
