@@ -296,12 +296,12 @@ A missed target fails its test.
 | case | target | measured | W beats per tuple |
 |---|---|---|---|
 | 2^18 distinct uniform keys, each 4 times (`perf_gb_uniform`) | >= 2.0 tuples/cycle | 2.654 | 1.360 |
-| scan of that table (`perf_gb_uniform`) | >= 1.8 records/cycle | 1.995 | |
-| Zipf 1.0 over 2^18 keys, 2^19 tuples (`perf_gb_zipf`) | >= 1.5 tuples/cycle | 3.456 | 0.905 |
+| scan of that table (`perf_gb_uniform`) | >= 1.8 records/cycle | 1.996 | |
+| Zipf 1.0 over 2^18 keys, 2^19 tuples (`perf_gb_zipf`) | >= 1.5 tuples/cycle | 3.455 | 0.905 |
 | every tuple one key, 2^18 tuples (`perf_gb_one_key`) | >= 0.9 tuples/cycle | 0.979 | 0.004 |
 
-The figures are from single runs of the final RTL started by hand with the
-regression's seeds and settings. A uniform tuple mostly creates a group, so
+The figures are from one `make test` run of the group-by's tests on the
+final RTL, in which all 62 of its runs passed. A uniform tuple mostly creates a group, so
 its write carries the header and the group's slot (up to four beats with the
 strobes of the beats between them clear).
 
