@@ -48,7 +48,9 @@ COV_UNIT_RUNS := \
   dv/unit/control/tb_control.f:-:short \
   dv/unit/probe_engine/tb_probe_engine.f:-DPROBE_SMALL:-
 
-COV_UNIT_LISTS := $(sort $(wildcard dv/unit/*/tb_*.f))
+# The group-by's unit benches stay out until the block's own coverage run is
+# set up with its top-level tests
+COV_UNIT_LISTS := $(sort $(filter-out dv/unit/gb_%,$(wildcard dv/unit/*/tb_*.f)))
 COV_UNIT_ALL := $(filter-out dv/unit/control/tb_control.f:-:-, \
   $(addsuffix :-:-,$(COV_UNIT_LISTS))) $(COV_UNIT_RUNS)
 

@@ -91,13 +91,24 @@ module avh_chan_desc
   a_words_cover_block :
   assert property (@(posedge clk) disable iff (!rst_n) ChanWords == ChanBumpHi + 1);
 
+  // The previous cycle is kept in flops of its own, because one simulator
+  // sampled the past value of an array element through $stable wrongly
   for (genvar c = 0; c < Channels; c++) begin : g_closed_kept
-    avh_chan_cfg_t kept;
+    avh_chan_cfg_t kept_q;
+    logic          closed_q;
 
-    assign kept = chan_cfg_q[c];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        kept_q   <= '0;
+        closed_q <= 1'b0;
+      end else begin
+        kept_q   <= chan_cfg_q[c];
+        closed_q <= !wr_open;
+      end
+    end
 
     a_closed_kept :
-    assert property (@(posedge clk) disable iff (!rst_n) !wr_open |=> $stable(kept));
+    assert property (@(posedge clk) disable iff (!rst_n) closed_q |-> chan_cfg_q[c] == kept_q);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif
