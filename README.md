@@ -113,34 +113,35 @@ and CPU time, and the CPU times of a full run in `build/test/cpu-times.txt`
 order the next one (`TEST_FIRST` orders a first run). About two thirds of a
 top-level test's simulation time goes to the RTL's concurrent assertions.
 
-The last `.ci/run` on a clean clone of the final RTL ran on this 8-core
-machine while `make pnr` used four of its cores. `make test` passed 128 of
-128 runs in 1,613 s with eight jobs (11,320 s of CPU time, against 17,178 s
-of test time in the run before the compile cache and the thread settings).
-`make -j2 formal` passed beside it in 1,835 s, the write queue proof being
-the last to finish. Lint took 58 s and elab 5 s. The run took 3,026 s in
-all (50 minutes) and failed on two steps, which were fixed and rerun alone
-on a clean clone as given below. The coverage build of `input_pressure`
-(seed 87) drew a case that the test itself judged wrongly: a labelled probe
-batch left over from an earlier job opened in a count-only job after its
-drain, as the specification allows. The m27 proof's probe harness had not
-been given the entry input that the freeing proof added. `.ci/run` has not
-been timed on an idle machine, and the aim of half an hour is not reached.
+The last `.ci/run` on a clean clone, with both blocks, ran on this 8-core
+machine beside two other simulation jobs. `make test` passed 190 runs in
+2,229 s with eight jobs (12,627 s of CPU time). One of them was the listed
+`gb_stress_5`, whose engine fault was fixed in the next commit and which
+passes in the group-by's later `make test` run. `make -j2 formal` passed
+beside it in 1,504 s, lint took 85 s, elab 6 s and `make mutants` 349 s.
+`make coverage` failed in that run after 878 s: an assertion of the shared
+channel descriptor module, which compares a register with its value in the
+previous cycle, fired under Verilator in most runs while passing in the
+simulator. It now keeps the previous cycle in flops of its own, and
+`make coverage` was rerun alone on a clean clone as given below. The run
+took 3,547 s (59 minutes) with the failed coverage step, or about 65
+minutes with the coverage time of the rerun. This is under the 75 minutes
+allowed for both blocks, and the aim of half an hour is not reached.
 
-Coverage from `make coverage`: 99.8% of RTL lines and 98.9% of RTL
-branches (Verilator's line and if/else arm points) over the functional
-top-level and unit tests, with assertion code and one constant function
-excluded as listed in `dv/coverage_waivers.txt`. All 62 cover points of the
-test plan are hit. The last run on a clean clone of the final tree passed in
-1,378 s (builds 713 s, runs 658 s) beside the mutant run.
+Coverage from `make coverage`: 99.8% of RTL lines and 98.7% of RTL
+branches (Verilator's line and if/else arm points) over the join's
+functional top-level and unit tests, with assertion code and one constant
+function excluded as listed in `dv/coverage_waivers.txt`. All 62 cover
+points of the test plan are hit. The last run, alone on a clean clone of
+the final tree, passed in 1,228 s (builds 785 s, runs 436 s). The group-by
+is not in it yet.
 
-Mutants from `make mutants`: 29 of 31 killed and 2 waived with their
-reasons in the table. In the last full run on a clean clone (591 s with
-three jobs) 28 were killed, and m13 could not be applied because its line
-had changed. Its row was updated and `make mutants ONLY=m13` killed it.
-`make mutants-equiv` proves both waived mutants equal to the design (335 s
-in that run): m18 with eqy, and m27 with SymbiYosys under the control
-contract of the engine proofs, as listed below.
+Mutants from `make mutants`: of the join's 31, 29 are killed and 2 waived
+with their reasons in the table. In the last `.ci/run` the whole table (61
+rows with the group-by's) gave 57 killed and 4 waived in 155 s with eight
+jobs. `make mutants-equiv` proves both of the join's waived mutants equal to
+the design (193 s in that run): m18 with eqy, and m27 with SymbiYosys under
+the control contract of the engine proofs, as listed below.
 
 Formal from `make formal` (SymbiYosys at four entries, router at two
 channels), each proof unbounded unless a depth is given:
