@@ -452,13 +452,13 @@ rows per block.
   cycles, and a table of very few buckets with long chains walks about one
   bucket read per chain at a time (0.05 tuples per cycle for 4 buckets per
   channel and 768 duplicate keys in `stress_random`).
-- `.ci/run` does not reach half an hour. Its last run took 50 minutes on
-  eight cores shared with `make pnr`, with `make test` (1,613 s) and the
-  formal proofs beside it (1,835 s, most of it the write queue proof) as the
-  long steps, then `make coverage` (about 18 minutes). The compile cache and
-  one simulation thread per test halved the CPU time of `make test`. About
-  two thirds of what is left goes to the RTL's concurrent assertions, which
-  stay on in every run.
+- `.ci/run` does not reach half an hour. With both blocks its last run took
+  59 minutes with a coverage step that failed early, about 65 minutes with
+  the coverage step's time from its rerun, on eight cores shared with other
+  simulation jobs. `make test` (2,229 s, 190 runs) is the long step, with the
+  formal proofs beside it (1,504 s), then `make coverage` (1,228 s). About
+  two thirds of a top-level test's time goes to the RTL's concurrent
+  assertions, which stay on in every run.
 - The throughput tests do not run under Verilator, so coverage counts the functional tests only. With the coverage build each takes 200 to 460 s of CPU time, which would add about five minutes to `make coverage` on eight cores (single runs, measured apart from the target).
 - Several top-level tests assume the shipped 16 channels (`interleave64`,
   `registers`, `bloom_stale`). At the layout size only `smoke`,
