@@ -474,8 +474,8 @@ rows per block.
   compare, the collector's pick straight from the 16 record queues, and the
   register read mux) have not been timed. The apply unit alone was
   synthesized once by hand at the slow corner and met 1739 ps.
-- `.ci/run` now runs the group-by's tests beside the join's. Its time on
-  this machine is given under "Group-by results" and stays above the
+- `.ci/run` now runs the group-by's tests beside the join's, in about 65
+  minutes on this machine (see the CI time above), which stays above the
   half-hour aim of the requirements.
 - The RTL departs from two choices of the Murphi model (*Protocol models*,
   section *Aggregation engine*). When the overflow region is exhausted, the
