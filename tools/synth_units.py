@@ -17,26 +17,57 @@ from pathlib import Path
 FLOP_LIMIT_BITS = 4096
 RAM_WRAPPERS = ("avh_ram_1p", "avh_ram_1r1w")
 
-# Units by instance path below the block's top, first match wins
-TOP_UNITS = (
-    (r"u_reset_sync\b", "reset synchronizer"),
-    (r"u_ingress\.g_hash\[\d+\]\.u_hash_mix\b", "hash mix"),
-    (r"u_ingress\b", "ingress"),
-    (r"g_predicate\.u_predicate\b", "predicate"),
-    (r"g_bloom\.u_bloom\b", "Bloom"),
-    (r"u_router\b", "router"),
-    (r"u_collector\b", "collector"),
-    (r"u_control\b", "control"),
-)
+# Units by instance path below each block's top, first match wins. Units
+# before the split are listed ahead of the channels, the rest after them.
 CHANNEL = re.compile(r"g_channel\[(\d+)\]\.u_channel(?:\.|$)")
-CHANNEL_UNITS = (
-    (r"u_build\b", "build engine"),
-    (r"u_probe\b", "probe engine"),
-    (r"u_port_mux\b", "port mux"),
-    (r"u_result_(queue|skid)\b", "result queue"),
-    (r"g_bucket_ram\[\d+\]\.u_ram\b", "bucket RAM"),
-    (r"", "channel glue"),
-)
+BLOCK_UNITS = {
+    "avh_hash_join": {
+        "top": (
+            (r"u_reset_sync\b", "reset synchronizer"),
+            (r"u_ingress\.g_hash\[\d+\]\.u_hash_mix\b", "hash mix"),
+            (r"u_ingress\b", "ingress"),
+            (r"g_predicate\.u_predicate\b", "predicate"),
+            (r"g_bloom\.u_bloom\b", "Bloom"),
+            (r"u_router\b", "router"),
+            (r"u_collector\b", "collector"),
+            (r"u_control\b", "control"),
+        ),
+        "split": 6,
+        "channel": (
+            (r"u_build\b", "build engine"),
+            (r"u_probe\b", "probe engine"),
+            (r"u_port_mux\b", "port mux"),
+            (r"u_result_(queue|skid)\b", "result queue"),
+            (r"g_bucket_ram\[\d+\]\.u_ram\b", "bucket RAM"),
+            (r"", "channel glue"),
+        ),
+    },
+    "avh_group_by": {
+        "top": (
+            (r"u_reset_sync\b", "reset synchronizer"),
+            (r"u_ingress\.g_hash\[\d+\]\.u_hash_mix\b", "hash mix"),
+            (r"u_ingress\b", "ingress"),
+            (r"u_router\b", "router"),
+            (r"u_collector\b", "collector"),
+            (r"u_control\b", "control"),
+            (r"u_csr\b", "registers"),
+            (r"u_counters\b", "counters"),
+        ),
+        "split": 4,
+        "channel": (
+            (r"u_agg\.u_turn\.u_apply\b", "apply unit"),
+            (r"u_agg\.u_turn\b", "aggregation turn"),
+            (r"u_agg\.u_lists\b", "aggregation lists"),
+            (r"u_agg\.u_writes\b", "aggregation writes"),
+            (r"u_agg\b", "aggregation engine"),
+            (r"u_scan\b", "scan engine"),
+            (r"u_record_queue\b", "record queue"),
+            (r"u_port_mux\b", "port mux"),
+            (r"g_bucket_ram\[\d+\]\.u_ram\b", "bucket RAM"),
+            (r"", "channel glue"),
+        ),
+    },
+}
 OUTPUT_PINS = re.compile(r"\bpin\s*\(\s*\"?(\w+)\"?\s*\)\s*\{[^{}]*?\bdirection\s*:\s*\"?(\w+)", re.S)
 
 
@@ -152,11 +183,11 @@ def bits_of(expression, widths):
     return [expression]
 
 
-def unit_of(path, top_units):
+def unit_of(path, top_units, channel_units):
     channel = CHANNEL.search(path)
     if channel:
         rest = path[channel.end():]
-        for pattern, unit in CHANNEL_UNITS:
+        for pattern, unit in channel_units:
             if re.match(pattern, rest):
                 return ("channel", int(channel.group(1)), unit)
     for pattern, unit in top_units:
@@ -207,6 +238,11 @@ def main():
     netlist = out / "netlist.v"
     if not netlist.is_file():
         fail(f"missing {netlist}")
+    if top not in BLOCK_UNITS:
+        fail(f"no unit table for {top}")
+    top_units = BLOCK_UNITS[top]["top"]
+    channel_units = BLOCK_UNITS[top]["channel"]
+    split = BLOCK_UNITS[top]["split"]
 
     outputs, flop_cells = library_pins(libs)
     modules = parse_netlist(netlist)
@@ -269,7 +305,7 @@ def main():
     queue = deque()
     for index, (kind, name, _, _) in enumerate(cells):
         if kind in flop_cells or kind in macros:
-            label[index] = unit_of(name, TOP_UNITS)
+            label[index] = unit_of(name, top_units, channel_units)
             queue.append(index)
 
     # LOGIC BY THE NEAREST READER
@@ -330,12 +366,12 @@ def main():
     # TABLE
     lines = []
     lines.append(f"{'unit':<28}{'cells':>12}{'flops':>12}{'macros':>8}")
-    top_names = [unit for _, unit in TOP_UNITS] + ["top glue"]
-    for unit in top_names[:6]:
+    top_names = [unit for _, unit in top_units] + ["top glue"]
+    for unit in top_names[:split]:
         key = ("top", None, unit)
         lines.append(f"{unit:<28}{cell_count[key]:>12,}{flop_count[key]:>12,}{macro_count[key]:>8}")
     channels = sorted({key[1] for key in flop_count if key[0] == "channel"})
-    for _, unit in CHANNEL_UNITS:
+    for _, unit in channel_units:
         keys = [("channel", channel, unit) for channel in channels]
         cells_total = sum(cell_count[key] for key in keys)
         flops_total = sum(flop_count[key] for key in keys)
@@ -351,7 +387,7 @@ def main():
         label_text = f"{len(channels)} x {unit}"
         lines.append(f"{label_text:<28}{cells_total:>12,}{flops_total:>12,}"
                      f"{sum(macro_count[key] for key in keys):>8}{note}")
-    for unit in top_names[6:]:
+    for unit in top_names[split:]:
         key = ("top", None, unit)
         lines.append(f"{unit:<28}{cell_count[key]:>12,}{flop_count[key]:>12,}{macro_count[key]:>8}")
     lines.append(f"{'logic apart from any flop':<28}{unread:>12,}{0:>12,}{0:>8}")
