@@ -1,13 +1,28 @@
 # LAYOUT
-# The hash join at the layout size, through synthesis, the stock flow at the
+# Each block at its layout size, through synthesis, the stock flow at the
 # slow and fast corners, the sign-off checks and an equivalence check of the
 # routed netlist. Include after tools/tools.mk and syn/syn.mk.
 
 LAYOUT_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 include $(LAYOUT_HOME)/../tools/pnr.mk
 
+# BLOCKS
+# LAYOUT_BLOCK picks the block of the steps below: join (the default) or gb.
+# make pnr lays out the join, then the group-by, and fails if either fails.
+LAYOUT_BLOCK ?= join
+ifeq ($(LAYOUT_BLOCK),gb)
+PNR_TOP ?= avh_group_by_layout
+PNR_OUT ?= $(BUILD)/pnr-gb
+PNR_CONFIG ?= $(LAYOUT_HOME)/config_gb.mk
+PNR_RTL_F ?= $(GB_RTL_F)
+else ifeq ($(LAYOUT_BLOCK),join)
 PNR_TOP ?= avh_hash_join_layout
 PNR_OUT ?= $(BUILD)/pnr
+PNR_RTL_F ?= $(RTL_F)
+else
+$(error LAYOUT_BLOCK is join or gb, not $(LAYOUT_BLOCK))
+endif
+
 # Synthesis takes the synthesis constraints, the layout its own (config.mk)
 PNR_SDC ?= $(SYN_SDC)
 PNR_CONFIG ?= $(LAYOUT_HOME)/config.mk
@@ -21,12 +36,26 @@ PNR_LOGS = $(PNR_FLOW_DIR)/logs/asap7/$(PNR_TOP)/base
 PNR_FLOW_VARIABLES = LAYOUT_HOME=$(abspath $(LAYOUT_HOME)) \
   LAYOUT_NETLIST=$(abspath $(PNR_SYN))/netlist.v
 
-.PHONY: pnr pnr-synth pnr-flow pnr-check pnr-equiv pnr-gatesim
+.PHONY: pnr pnr-join pnr-gb pnr-block pnr-synth pnr-flow pnr-check pnr-equiv pnr-gatesim
+
+pnr:
+	@failed=""; \
+	for block in join gb; do \
+	  $(MAKE) --no-print-directory pnr-block LAYOUT_BLOCK=$$block || failed="$$failed $$block"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL make pnr:$$failed"; exit 1; fi; \
+	echo "PASS make pnr"
+
+pnr-join:
+	@$(MAKE) --no-print-directory pnr-block LAYOUT_BLOCK=join
+
+pnr-gb:
+	@$(MAKE) --no-print-directory pnr-block LAYOUT_BLOCK=gb
 
 # The layout must finish for anything else to run. The checks after it all
 # run, also when one fails, so that one run gives every figure; the goal
 # fails at the end if any of them did.
-pnr:
+pnr-block:
 	@$(MAKE) --no-print-directory pnr-synth
 	@$(MAKE) --no-print-directory pnr-flow
 	@failed=""; \
@@ -34,8 +63,8 @@ pnr:
 	  $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
 	done; \
 	echo "layout run time  $$(( ($$(date +%s) - $$(cat $(PNR_OUT)/start)) / 60 )) min"; \
-	if [ -n "$$failed" ]; then echo "FAIL make pnr:$$failed"; exit 1; fi; \
-	echo "PASS make pnr"
+	if [ -n "$$failed" ]; then echo "FAIL make pnr $(LAYOUT_BLOCK):$$failed"; exit 1; fi; \
+	echo "PASS make pnr $(LAYOUT_BLOCK)"
 
 # The RTL is copied with the wrapper before synthesis, so that the routed
 # netlist is proved against the sources it was built from.
@@ -43,8 +72,8 @@ pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_RTL) && mkdir -p $(PNR_RTL) $(PNR_SYN)
 	@date +%s >$(PNR_OUT)/start
-	@for file in $$(sed -e 's,//.*,,' -e 's,#.*,,' $(RTL_F)); do \
-	  mkdir -p $(PNR_RTL)/$$(dirname $$file) && cp $(dir $(RTL_F))$$file $(PNR_RTL)/$$file || exit 1; \
+	@for file in $$(sed -e 's,//.*,,' -e 's,#.*,,' $(PNR_RTL_F)); do \
+	  mkdir -p $(PNR_RTL)/$$(dirname $$file) && cp $(dir $(PNR_RTL_F))$$file $(PNR_RTL)/$$file || exit 1; \
 	  echo $$file >>$(PNR_FILELIST); \
 	done
 	@cp $(LAYOUT_HOME)/$(PNR_TOP).sv $(PNR_RTL)/ && echo $(PNR_TOP).sv >>$(PNR_FILELIST)

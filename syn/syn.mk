@@ -36,8 +36,25 @@ SYNTH_MACRO_PATTERN = ^($(subst $() ,|,$(strip $(ASAP7_MACROS))))$$
 ELAB_MACROS = $(ASAP7_MACROS)
 ELAB_MACRO_MODELS = $(addprefix rtl/macros/,$(addsuffix .sv,$(ASAP7_MACROS)))
 
-.PHONY: synth
+# BLOCKS
+# make synth takes the join, then the group-by, one at a time because each
+# needs most of the memory of a shared machine. synth-join and synth-gb run
+# one block. The group-by reads the same constraints, since both blocks have
+# the same ports and the same reset synchronizer.
+GB_SYN_TOP ?= avh_group_by
+GB_SYN_FILELIST ?= $(GB_RTL_F)
+GB_SYNTH_THREADS ?= 3
+
+.PHONY: synth synth-join synth-gb
 synth:
+	@$(MAKE) --no-print-directory synth-join
+	@$(MAKE) --no-print-directory synth-gb
+
+synth-gb: SYN_TOP = $(GB_SYN_TOP)
+synth-gb: SYN_FILELIST = $(GB_SYN_FILELIST)
+synth-gb: SYNTH_THREADS = $(GB_SYNTH_THREADS)
+
+synth-join synth-gb:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@for lib in $(SYNTH_LIBS); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
 	@mkdir -p $(SYN_OUT) && date +%s >$(SYN_OUT)/start
