@@ -176,6 +176,9 @@ module avh_probe_engine
   logic                         walk_valid;
   logic        [    TupleW-1:0] walk_data;
   logic                         walk_busy;
+  logic                         image_busy;
+  logic                         chain_bad;
+  logic        [  AxiAddrW-1:0] chain_bad_addr;
   logic                         token_valid;
   avh_result_t                  token;
   logic                         batches_owed;
@@ -439,6 +442,7 @@ module avh_probe_engine
       .bram_read     (bram_read),
       .bram_entry    (bram_entry),
       .bram_rdata    (bram_rdata),
+      .image_busy    (image_busy),
       .chain_entry   (chain_entry),
       .limit_entry   (limit_entry),
       .chain_at_limit(chain_at_limit),
@@ -446,6 +450,10 @@ module avh_probe_engine
       .hop_addr      (hop_addr),
       .release_valid (release_valid),
       .chain_err     (chain_err),
+      .ovf_base      (ovf_base_q),
+      .ovf_limit     (ovf_limit_q),
+      .chain_bad     (chain_bad),
+      .chain_bad_addr(chain_bad_addr),
       .stage_slot    (stage_slot),
       .stage_tag     (stage_tag),
       .stage_move    (stage_move),
@@ -562,8 +570,9 @@ module avh_probe_engine
     axi_req.ar.size         = AxiSize32;
     axi_req.ar.burst        = AxiBurstIncr;
     axi_req.ar_valid        = ar_valid;
-    // Read beats are held only while the walk reads a bucket image
-    axi_req.r_ready         = active && !bram_read;
+    // Read beats are held while the walk reads a bucket image or compares
+    // with it, because a write replaces the macro's read data
+    axi_req.r_ready         = active && !bram_read && !image_busy;
   end
 
   // Read beats land by ID, beat 0 in half 0 and beat 1 in half 1
@@ -580,7 +589,8 @@ module avh_probe_engine
   // ERRORS
   // A read error is reported with its bucket address. A chain error needs the
   // home address, which is rebuilt from the entry's bucket index in two more
-  // stages; read errors wait as long, so the two keep their order.
+  // stages; read errors wait as long, so the two keep their order. A next
+  // address outside the overflow region is reported as it was read.
   logic                         r_err_q;
   avh_err_e                     r_err_code_q;
   logic          [AxiAddrW-1:0] r_err_addr_q;
@@ -590,23 +600,27 @@ module avh_probe_engine
   logic          [  IndexW-1:0] home_index_q;
   logic                         chain_err_d_q;
   avh_addr_low_t                chain_home_d_q;
+  logic                         chain_bad_q;
+  logic          [AxiAddrW-1:0] chain_bad_addr_q;
   avh_err_t                     err_q;
 
   assign err_event = r_err || chain_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_err_q    <= 1'b0;
-      home_index_q   <= '0;
-      r_err_q        <= 1'b0;
-      r_err_code_q   <= ErrNone;
-      r_err_addr_q   <= '0;
-      r_err_d_q      <= 1'b0;
-      r_err_code_d_q <= ErrNone;
-      r_err_addr_d_q <= '0;
-      chain_err_d_q  <= 1'b0;
-      chain_home_d_q <= '0;
-      err_q          <= '0;
+      chain_err_q      <= 1'b0;
+      home_index_q     <= '0;
+      r_err_q          <= 1'b0;
+      r_err_code_q     <= ErrNone;
+      r_err_addr_q     <= '0;
+      r_err_d_q        <= 1'b0;
+      r_err_code_d_q   <= ErrNone;
+      r_err_addr_d_q   <= '0;
+      chain_err_d_q    <= 1'b0;
+      chain_home_d_q   <= '0;
+      chain_bad_q      <= 1'b0;
+      chain_bad_addr_q <= '0;
+      err_q            <= '0;
     end else begin
       chain_err_q    <= chain_err;
       r_err_q        <= r_err;
@@ -618,7 +632,9 @@ module avh_probe_engine
       chain_err_d_q  <= chain_err_q;
       chain_home_d_q <= avh_add_low(base_low, home_index_q[IndexLowW-1:0]);
       if (chain_err) begin
-        home_index_q <= home_index;
+        home_index_q     <= home_index;
+        chain_bad_q      <= chain_bad;
+        chain_bad_addr_q <= chain_bad_addr;
       end
       err_q <= '0;
       if (r_err_d_q) begin
@@ -633,6 +649,9 @@ module avh_probe_engine
           avh_add_high(base_high, home_index_q[IndexW-1:IndexLowW], chain_home_d_q),
           BucketAddrLsb'(0)
         };
+        if (chain_bad_q) begin
+          err_q.addr <= chain_bad_addr_q;
+        end
       end
     end
   end
@@ -719,6 +738,9 @@ module avh_probe_engine
   assert property (@(posedge clk) disable iff (!rst_n) halted_q |-> drop);
   a_skid_behind_s1 :
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> s1_valid_q);
+  a_image_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    image_busy |-> !(bram_req[0].en && bram_req[0].we) && !(bram_req[1].en && bram_req[1].we));
   a_skid_on_stall :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_valid && in_ready && !drop && s1_valid_q && !s1_go |=> skid_valid_q);

@@ -5,7 +5,8 @@ module avh_probe_walk
     parameter avh_cfg_t Cfg = AvhCfgDefault,
     localparam int unsigned EntW = $clog2(Cfg.entries),
     localparam int unsigned SlotIdW = $clog2(Cfg.slots),
-    localparam int unsigned MatchW = $clog2(SlotsPerBucket + 1)
+    localparam int unsigned MatchW = $clog2(SlotsPerBucket + 1),
+    localparam int unsigned NextW = AxiAddrW - BucketAddrLsb
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -31,6 +32,7 @@ module avh_probe_walk
     output logic                bram_read,
     output logic [    EntW-1:0] bram_entry,
     input  logic [AxiDataW-1:0] bram_rdata[BucketBeats],
+    output logic                image_busy,               // no bucket RAM write may land
 
     // Chain decisions. The hop count of a pass's entry is looked up at
     // dispatch, since it changes only after the pass.
@@ -41,6 +43,10 @@ module avh_probe_walk
     output logic [AxiAddrW-1:0] hop_addr,
     output logic                release_valid,
     output logic                chain_err,
+    input  logic [   NextW-1:0] ovf_base,        // overflow region, in buckets
+    input  logic [   NextW-1:0] ovf_limit,
+    output logic                chain_bad,       // the chain error is a next address outside it
+    output logic [AxiAddrW-1:0] chain_bad_addr,
 
     // Probe leaving the emit stage
     output logic [SlotIdW-1:0] stage_slot,
@@ -96,16 +102,19 @@ module avh_probe_walk
 
   // DISPATCH
   // A held compare stage re-reads its own tuple, so the RAM output stays valid
-  // without a hold register. The bucket image is read once per pass and the
-  // one-port RAM keeps its read data until the next read. A pass starts only
-  // with the compare stage empty, so the image read, and with it RREADY, comes
-  // from registers and never from the result stream.
+  // without a hold register. The bucket image is read once per pass and a
+  // write to the one-port RAM replaces its read data, so image_busy holds the
+  // read beats while a later cycle of the pass still compares. It is taken
+  // from the stage flops and counts a busy emit stage as stalled, to keep the
+  // result stream off RREADY. A pass starts only with the compare stage empty,
+  // so the image read comes from registers too.
   assign c_take      = !c_valid_q || e_take;
   assign bram_read   = d_valid_q && d_first_q && !c_valid_q && !drop;
   assign d_issue     = bram_read || (d_valid_q && !d_first_q && c_take && !drop);
   assign d_pass_end  = d_issue && list_last;
   assign d_load      = !drop && land_valid && (!d_valid_q || d_pass_end);
   assign land_pop    = d_load;
+  assign image_busy  = (d_valid_q && !d_first_q) || (c_valid_q && (!c_last_q || e_valid_q));
 
   assign list_slot   = d_slot_q;
   assign tuple_re    = d_issue || (c_valid_q && !c_take && !drop);
@@ -143,6 +152,7 @@ module avh_probe_walk
   logic                    next_ok;
   logic        [ KeyW-1:0] probe_key;
   logic        [MaskW-1:0] match;
+  logic                    next_outside;  // next address outside the overflow region
 
   assign bucket     = {bram_rdata[1], bram_rdata[0]};
   assign epoch_ok   = (bucket.hdr.epoch == epoch);
@@ -155,6 +165,10 @@ module avh_probe_walk
       match[j] = (32'(live_count) > j) && (bucket.slot[j].key == probe_key);
     end
   end
+
+  assign next_outside = (bucket.hdr.next[BucketAddrLsb-1:0] != '0) ||
+      (bucket.hdr.next[AxiAddrW-1:BucketAddrLsb] < ovf_base) ||
+      (bucket.hdr.next[AxiAddrW-1:BucketAddrLsb] >= ovf_limit);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,16 +191,17 @@ module avh_probe_walk
 
   // CHAIN DECISION
   // Taken as the last probe of a pass leaves the compare stage and applied a
-  // cycle later, so the bucket RAM output does not reach the entry table.
-  localparam int unsigned NextW = AxiAddrW - BucketAddrLsb;
-
-  logic             c_move;
-  logic             pass_done;
-  logic             chain_valid_q;
-  logic             chain_next_q;
-  logic             chain_limit_q;
-  logic [ EntW-1:0] chain_entry_q;
-  logic [NextW-1:0] chain_addr_q;
+  // cycle later, so the bucket RAM output does not reach the entry table. The
+  // region check of the next address is registered here with it. A chain at
+  // its hop limit is reported as such, whatever its next address.
+  logic                c_move;
+  logic                pass_done;
+  logic                chain_valid_q;
+  logic                chain_next_q;
+  logic                chain_limit_q;
+  logic                chain_bad_q;
+  logic [    EntW-1:0] chain_entry_q;
+  logic [AxiAddrW-1:0] chain_addr_q;
 
   assign c_move    = c_valid_q && e_take && !drop;
   assign pass_done = c_move && c_last_q;
@@ -202,18 +217,21 @@ module avh_probe_walk
   always_ff @(posedge clk) begin
     if (pass_done) begin
       chain_next_q  <= next_ok;
-      chain_limit_q <= c_at_limit_q;
+      chain_limit_q <= c_at_limit_q || next_outside;
+      chain_bad_q   <= next_outside && !c_at_limit_q;
       chain_entry_q <= c_entry_q;
-      chain_addr_q  <= bucket.hdr.next[AxiAddrW-1:BucketAddrLsb];
+      chain_addr_q  <= bucket.hdr.next;
     end
   end
 
-  assign chain_entry   = chain_entry_q;
-  assign limit_entry   = d_entry_q;
-  assign hop_valid     = chain_valid_q && !drop && chain_next_q && !chain_limit_q;
-  assign chain_err     = chain_valid_q && !drop && chain_next_q && chain_limit_q;
-  assign release_valid = chain_valid_q && !drop && !chain_next_q;
-  assign hop_addr      = {chain_addr_q, BucketAddrLsb'(0)};
+  assign chain_entry    = chain_entry_q;
+  assign limit_entry    = d_entry_q;
+  assign hop_valid      = chain_valid_q && !drop && chain_next_q && !chain_limit_q;
+  assign chain_err      = chain_valid_q && !drop && chain_next_q && chain_limit_q;
+  assign release_valid  = chain_valid_q && !drop && !chain_next_q;
+  assign hop_addr       = {chain_addr_q[AxiAddrW-1:BucketAddrLsb], BucketAddrLsb'(0)};
+  assign chain_bad      = chain_bad_q;
+  assign chain_bad_addr = chain_addr_q;
 
   // EMIT
   logic                want;
@@ -321,6 +339,11 @@ module avh_probe_walk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {hop_valid, chain_err, release_valid}
   ));
+  a_hop_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hop_valid |-> (chain_addr_q[AxiAddrW-1:BucketAddrLsb] >= ovf_base) &&
+      (chain_addr_q[AxiAddrW-1:BucketAddrLsb] < ovf_limit) &&
+      (chain_addr_q[BucketAddrLsb-1:0] == '0));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -118,6 +118,7 @@ module tb_probe_engine;
     FaultSlvErr,
     FaultDecErr,
     FaultLoop,
+    FaultBadNext,
     FaultStop,
     FaultReset
   } fault_e;
@@ -142,6 +143,7 @@ module tb_probe_engine;
     int        hop_limit;
     fault_e    fault;
     int        fault_after;
+    int        bad_next;     // next address of the bad chain: 0 below, 1 past, 2 inside misaligned
     bit        flag_reread;  // directed chains of two buckets, one probe per list
     int        res_hold;     // results held this many cycles past the first one, -1 for none
   } knobs_t;
@@ -167,6 +169,7 @@ module tb_probe_engine;
     k.hop_limit     = 33;
     k.fault         = FaultNone;
     k.fault_after   = 0;
+    k.bad_next      = 0;
     k.flag_reread   = 1'b0;
     k.res_hold      = -1;
     return k;
@@ -264,6 +267,11 @@ module tb_probe_engine;
     end
   endtask
 
+  // A next address must name a whole bucket of the overflow region
+  function automatic bit in_region(input addr_t next);
+    return next[BucketAddrLsb-1:0] == '0 && next >= chan_cfg.ovf_base && next < chan_cfg.ovf_limit;
+  endfunction
+
   // Reference lookup: walks the chain in the memory image by the rules of the
   // specification. A chain past the hop limit reports a chain error.
   task automatic ref_lookup(input int index, input logic [63:0] key, output int m,
@@ -284,7 +292,7 @@ module tb_probe_engine;
         end
       end
       if (!(ep_ok && b.hdr.next_valid)) break;
-      if (hops >= hop_limit) begin
+      if (hops >= hop_limit || !in_region(b.hdr.next)) begin
         chain_err = 1;
         break;
       end
@@ -421,6 +429,7 @@ module tb_probe_engine;
     int          in_batch = 0;
     int          batch_len;
     int          loop_index = -1;
+    int          bad_probes = 0;
 
     clear_phase();
 
@@ -482,6 +491,31 @@ module tb_probe_engine;
       mem[loop_addr] = make_bucket(epoch, 3, 1'b1, loop_addr, k, p, k[0]);
       fault_addr = home_addr(loop_index);
     end
+    if (knobs.fault == FaultBadNext) begin
+      logic [63:0] k[$];
+      logic [63:0] p[$];
+      addr_t region_end = (ovf_next > chan_cfg.ovf_limit) ? ovf_next : chan_cfg.ovf_limit;
+      loop_index = $urandom_range(0, buckets - 1);
+      while (loop_index == hot_index) loop_index = $urandom_range(0, buckets - 1);
+      for (int j = 0; j < 3; j++) begin
+        k.push_back(build_keys[0]);
+        p.push_back(rand64());
+      end
+      unique case (knobs.bad_next)
+        0: fault_addr = chan_cfg.ovf_base - addr_t'($urandom_range(1, 4)) * BucketBytes;
+        1: fault_addr = region_end + addr_t'($urandom_range(0, 3)) * BucketBytes;
+        default:
+        fault_addr = chan_cfg.ovf_base + addr_t'($urandom_range(0, hop_limit - 1)) * BucketBytes +
+            addr_t'($urandom_range(1, BucketBytes - 1));
+      endcase
+      mem[home_addr(loop_index)] = make_bucket(epoch, 3, 1'b1, fault_addr, k, p, k[0]);
+    end
+
+    // The region holds every overflow bucket laid, and its size is the hop limit
+    if (ovf_next > chan_cfg.ovf_limit) begin
+      chan_cfg.ovf_limit = ovf_next;
+      hop_limit = int'((ovf_next - chan_cfg.ovf_base) / BucketBytes);
+    end
 
     // Probe stream in batches; a batch ends on its last probe or on a bare token
     batch_len = $urandom_range(0, knobs.max_batch);
@@ -534,6 +568,7 @@ module tb_probe_engine;
       e.payload = rand64();
       ref_lookup(int'(e.index), e.key, m, pays, chain_err);
       if (chain_err && int'(e.index) != loop_index) fail("testbench chain past the hop limit");
+      bad_probes += int'(chain_err);
       e.absent = (m == 0) && !chain_err && ($urandom_range(99) < knobs.absent_pct);
       in_q.push_back(e);
       in_batch_q.push_back(batch);
@@ -542,6 +577,9 @@ module tb_probe_engine;
       expect_probe(e, batch, m, pays, chain_err);
     end
     foreach (batches[b]) batches[b].left = batches[b].emitted;
+    if (knobs.fault == FaultBadNext && bad_probes == 0) begin
+      fail("testbench laid no probe on the bad chain");
+    end
 
     // Read faults on a bucket that some probe reads
     if (knobs.fault == FaultSlvErr || knobs.fault == FaultDecErr) begin
@@ -678,6 +716,9 @@ module tb_probe_engine;
                ));
         end
         if (id >= Entries) fail($sformatf("AR id %0d beyond the table", id));
+        if (!is_home(ar.addr) && !in_region(ar.addr)) begin
+          fail($sformatf("AR to %h, outside the table and the overflow region", ar.addr));
+        end
         if (id_busy[id]) fail($sformatf("AR id %0d already outstanding", id));
         if (is_home(
                 ar.addr
@@ -932,12 +973,12 @@ module tb_probe_engine;
         end
         check_clean_end();
       end
-      FaultSlvErr, FaultDecErr, FaultLoop: begin
+      FaultSlvErr, FaultDecErr, FaultLoop, FaultBadNext: begin
         while (!err_seen) begin
           @(negedge clk);
           if (cycle - start > PhaseCycles) fail("fault never reported");
         end
-        if (k.fault == FaultLoop) begin
+        if (k.fault == FaultLoop || k.fault == FaultBadNext) begin
           if (first_err.code != ErrChain || first_err.addr != fault_addr) begin
             fail($sformatf(
                  "chain error code %0d addr %h, expected %0d %h",
@@ -962,6 +1003,18 @@ module tb_probe_engine;
         // Control raises stop a few cycles after the error
         repeat ($urandom_range(1, 8)) @(negedge clk);
         do_stop();
+        if (k.fault == FaultBadNext) begin
+          if (err_reports != 1) fail($sformatf("%0d errors reported, expected 1", err_reports));
+          if (ev_sum[EvBucketReads] != ar_count || ev_sum[EvChainHops] != hop_count) begin
+            fail($sformatf(
+                 "events reads %0d hops %0d, seen on the port %0d %0d",
+                 ev_sum[EvBucketReads],
+                 ev_sum[EvChainHops],
+                 ar_count,
+                 hop_count
+                 ));
+          end
+        end
       end
       FaultStop: begin
         while (cycle - start < k.fault_after) @(negedge clk);
@@ -1140,6 +1193,17 @@ module tb_probe_engine;
     k.log2_buckets = 8;
     run_phase("chain loop", k);
     run_phase("after chain loop", default_knobs(JoinAnti));
+
+    // Next addresses below, past and inside the region but not on a bucket
+    for (int v = 0; v < 3; v++) begin
+      k              = default_knobs(avh_join_e'($urandom_range(0, 3)));
+      k.fault        = FaultBadNext;
+      k.bad_next     = v;
+      k.hop_limit    = 6;
+      k.log2_buckets = 8;
+      run_phase($sformatf("bad next %0d", v), k);
+      run_phase($sformatf("after bad next %0d", v), default_knobs(JoinInner));
+    end
 
     k = default_knobs(JoinSemi);
     k.fault = FaultSlvErr;
