@@ -732,6 +732,7 @@ module avh_gb_agg_engine
       .ram_store     (ram_store),
       .ram_store_entry(ram_store_entry),
       .ram_free      (ram_free),
+      .land_entry    (r_entry),
       .ram_rdata     (bram_rdata),
       .store_image   (store_image),
       .move          (move),

@@ -48,6 +48,7 @@ module avh_gb_agg_turn
     output logic [GbBucketBeats-1:0] ram_store,
     output logic [EntW-1:0] ram_store_entry,
     input logic [GbBucketBeats-1:0] ram_free,  // no beat lands in the macro
+    input logic [EntW-1:0] land_entry,  // row of a landing beat, for the checks
     input logic [AxiDataW-1:0] ram_rdata[GbBucketBeats],
     output avh_gb_bucket_t store_image,
     // Entry moves at the commit
@@ -204,6 +205,22 @@ module avh_gb_agg_turn
       ((32'(pops_q) >= Cfg.turn_limit) && (queue_valid || hop_ne));
   assign resumable = pass_ne && !limit_hit && !stop;
 
+  // NEXT ADDRESS CHECK
+  // The next address of the working image is checked against the overflow
+  // region a cycle after the image changes, and a turn ends two cycles after
+  // its load at the earliest, so the hop decision sees only the flop.
+  logic next_outside_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_outside_q <= 1'b0;
+    end else begin
+      next_outside_q <= (image.hdr.next[GbBucketAddrLsb-1:0] != '0) ||
+          (image.hdr.next[AxiAddrW-1:GbBucketAddrLsb] < ovf_base) ||
+          (image.hdr.next[AxiAddrW-1:GbBucketAddrLsb] >= ovf_limit);
+    end
+  end
+
   // TURN DECISIONS
   logic start;
   logic dirty;
@@ -220,7 +237,7 @@ module avh_gb_agg_turn
 
   assign dirty = (image_dirty != '0) || fresh_q;
   assign has_next = image.hdr.next_valid;
-  assign chain_over = (run_hops >= ovf_buckets);
+  assign chain_over = (run_hops >= ovf_buckets) || next_outside_q;
   assign exhausted = (bump_q >= ovf_limit);
   assign wr_can = wr_ready && !wr_full;
   assign hop_commit = hop_ne && !stop;
@@ -540,6 +557,71 @@ module avh_gb_agg_turn
   assert property (@(posedge clk) disable iff (!rst_n) !(fresh_q && (state_q == TurnIdle)));
   a_bump_in_region :
   assert property (@(posedge clk) disable iff (!rst_n) link_done |-> bump_q < ovf_limit);
+  a_next_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) at_end |-> image.hdr.next == $past(
+      image.hdr.next
+  ));
+  a_hop_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_read |-> (move_bucket >= ovf_base) && (move_bucket < ovf_limit) &&
+      (image.hdr.next[GbBucketAddrLsb-1:0] == '0));
+
+`ifndef SYNTHESIS
+  // STORE CANCEL CHECKS
+  // Per row: a read queued after the last image captured for it, the beats of
+  // that read landed, and the beats of the image stored. The properties are
+  // plain expressions, so that a proof can take them as written.
+  logic [      Entries-1:0]                    chk_newer_q;
+  logic [      Entries-1:0][GbBucketBeats-1:0] chk_landed_q;
+  logic [      Entries-1:0][GbBucketBeats-1:0] chk_stored_q;
+  logic [GbBucketBeats-1:0]                    chk_pf_newer_q;  // prefetched beat from a later read
+  logic [GbBucketBeats-1:0]                    chk_pf_whole_q;  // its source was complete
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_newer_q    <= '0;
+      chk_landed_q   <= '0;
+      chk_stored_q   <= '0;
+      chk_pf_newer_q <= '0;
+      chk_pf_whole_q <= '0;
+    end else begin
+      for (int b = 0; b < GbBucketBeats; b++) begin
+        if (ram_store[b]) begin
+          chk_stored_q[store_entry_q][b] <= 1'b1;
+        end
+        if (!ram_free[b]) begin
+          chk_landed_q[land_entry][b] <= 1'b1;
+        end
+        if (ram_read[b]) begin
+          chk_pf_newer_q[b] <= chk_newer_q[ram_read_entry];
+          chk_pf_whole_q[b] <= chk_newer_q[ram_read_entry] ?
+              chk_landed_q[ram_read_entry][b] : chk_stored_q[ram_read_entry][b];
+        end
+      end
+      if (store_capture) begin
+        chk_newer_q[entry_q]  <= 1'b0;
+        chk_stored_q[entry_q] <= '0;
+      end
+      if (ar_push) begin
+        chk_newer_q[ar_push_entry]  <= 1'b1;
+        chk_landed_q[ar_push_entry] <= '0;
+      end
+    end
+  end
+
+  // No stored beat lands over a beat of a later read
+  for (genvar b = 0; b < GbBucketBeats; b++) begin : g_store_checks
+    a_store_not_over_read :
+    assert property (@(posedge clk) !rst_n || !ram_store[b] ||
+        !(chk_newer_q[store_entry_q] && chk_landed_q[store_entry_q][b]));
+  end
+
+  // A loaded row holds the stored image or the whole later read
+  a_load_one_source :
+  assert property (@(posedge clk) !rst_n || !apply_load || apply_fresh ||
+      ((chk_pf_whole_q == '1) &&
+       (chk_pf_newer_q == {GbBucketBeats{chk_newer_q[queue_entry]}})));
+`endif
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -809,6 +809,64 @@ module tb_gb_agg_engine;
     end_job();
   endtask
 
+  // A full home bucket of the job's epoch whose next address is below the
+  // overflow region, at or past its end, or inside it off a bucket boundary.
+  // A new key must end in a chain error with that address, with the home
+  // bucket as the only read and the tuple dropped.
+  task automatic test_bad_next();
+    localparam int unsigned Region = 4;
+    for (int unsigned variant = 0; variant < 3; variant++) begin
+      int unsigned         index;
+      int unsigned         reads;
+      logic [AxiAddrW-1:0] next;
+      avh_gb_bucket_t      image;
+      memory_mode(0);
+      start_job(3, '{fn: FnSum, signed_value: 1'b0}, '{fn: FnSum, signed_value: 1'b0}, Region);
+      index = $urandom_range(7);
+      case (variant)
+        0: next = OvfBase - AxiAddrW'($urandom_range(4, 1) * GbBucketBytes);
+        1: next = chan_cfg.ovf_limit + AxiAddrW'($urandom_range(3) * GbBucketBytes);
+        default:
+        next = OvfBase + AxiAddrW'($urandom_range(Region - 1) * GbBucketBytes) +
+            AxiAddrW'($urandom_range(GbBucketBytes - 1, 1));
+      endcase
+
+      image                = '0;
+      image.hdr.epoch      = job.epoch;
+      image.hdr.count      = 2'(GbSlots);
+      image.hdr.next_valid = 1'b1;
+      image.hdr.next       = next;
+      for (int unsigned s = 0; s < GbSlots; s++) begin
+        image.slot[s].key   = tb_key_at(index, job.log2_buckets);
+        image.slot[s].count = 1;
+      end
+      mem.poke(home_bucket(index), image);
+
+      push(tb_key_at(index, job.log2_buckets));
+      wait_error();
+      reads = mem.read_count - read_base;
+      stop_job();
+      foreach (mem.faults[i]) fail({"memory port: ", mem.faults[i]});
+      mem.faults.delete();
+      if (errors.size() != 1 || errors[0].code != ErrChain || errors[0].addr != next) begin
+        fail($sformatf("next address %h: %0d errors, first %p, expected %s at %h", next,
+                       errors.size(), errors[0], "ErrChain", next));
+      end
+      if (reads != 1) fail($sformatf("next address %h: %0d bucket reads, expected 1", next, reads));
+      if (hops_total != 0 || taken_total != 0) begin
+        fail($sformatf("next address %h: %0d hops, %0d overflow buckets taken", next, hops_total,
+                       taken_total));
+      end
+      if (dropped_total != 1 || applied_total != 0) begin
+        fail($sformatf("next address %h: %0d dropped, %0d applied, expected 1 and 0", next,
+                       dropped_total, applied_total));
+      end
+      if (mem.write_count != write_base) fail("bad next address: a bucket was written");
+      errors.delete();
+      end_job();
+    end
+  endtask
+
   // Write error on a busy home bucket: its updates become uncertain
   task automatic test_write_error();
     int unsigned     index;
@@ -880,7 +938,7 @@ module tb_gb_agg_engine;
       end
     end else begin
       tests = '{"random", "functions", "hot", "g1", "g2", "g3", "overflow", "overflow_nostop",
-                "read_error", "write_error", "chain_loop", "stop"};
+                "read_error", "write_error", "chain_loop", "bad_next", "stop"};
     end
 
     // The inverse hash must hold, or the G tests miss their buckets
@@ -911,6 +969,7 @@ module tb_gb_agg_engine;
         "read_error": test_read_error();
         "write_error": test_write_error();
         "chain_loop": test_chain_loop();
+        "bad_next": test_bad_next();
         "stop": test_stop();
         "cex_g1": test_cex_g1();
         "cex_v5": test_cex_v5();
