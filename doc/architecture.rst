@@ -320,10 +320,16 @@ entry as its read ends.
 When both beats of a bucket have landed, the walk compares one waiting probe
 per cycle with the valid slots and writes one record per cycle into the
 result queue. With ``next_valid`` set the entry reads the next bucket with the
-same ID and keeps its list. At the chain end semi and anti records are written
-from each probe's matched flag and the entry is freed. Probes marked absent by
-the Bloom filter take no entry. In an anti join their records share the
-engine's output with the walk. The two sides take turns while both wait, so a
+same ID and keeps its list. The next address is compared with the registered
+overflow bounds as the pass's last probe leaves the compare stage, and the
+result is registered with the chain decision, so a bad address becomes a
+chain error and never reaches the entry table. The bucket image stays at the
+RAM output for the whole pass, so the walk holds ``RREADY`` low while a later
+cycle of the pass still compares with it, because a write to the one-port
+macro replaces its read data. At the chain end semi and anti records are
+written from each probe's matched flag and the entry is freed. Probes marked
+absent by the Bloom filter take no entry. In an anti join their records share
+the engine's output with the walk. The two sides take turns while both wait, so a
 long run of absent probes cannot hold back walk records or done tokens. When
 the result queue is full, the walk stops and reads already issued stay
 outstanding.

@@ -323,6 +323,11 @@ the prefetch buffer, so the load takes no cycle of its own.
   row, each beat in a cycle in which no beat lands in that macro. A read queued for the same row
   cancels what is left, because the read data replaces the image. A turn
   that ends and leaves waits until the previous store has finished.
+  Simulation checks the cancel with per-row flags: a read queued since the
+  last captured image, the beats of that read landed, and the beats of the
+  image stored. No store beat may land on a macro that already holds a beat
+  of the later read, and every prefetched beat of a turn must come from the
+  same complete source, either the stored image or the whole later read.
 - The first tuple of a turn is popped in its start cycle, except when the
   previous turn commits in that cycle.
 
@@ -451,7 +456,12 @@ Errors and poison
   The report carries the overflow limit.
 - **Chain error.** A commit that needs a next-bucket read after as many hops
   as the overflow region has buckets takes the same path, and the report
-  carries the address of the refused bucket.
+  carries the address of the refused bucket. So does a next address outside
+  the overflow region or off a bucket boundary. The turn unit compares the
+  working image's ``next`` with the registered bounds in every cycle and keeps
+  the result in a flop, which the commit reads. An image changes at a load or
+  a link only, and a turn ends two cycles after its load at the earliest, so
+  the flop always holds the check of the current ``next``.
 
 The model keeps an entry in place after an exhausted region and applies the
 rest of its pass there (Protocol models, section *Aggregation engine*,

@@ -347,11 +347,20 @@ code  error             address captured and effect
 4     write DECERR      as code 3
 5     overflow region   the overflow limit; the tuples that needed the bucket are dropped
 6     chain             the bucket read after more hops than the overflow region has buckets
+6     chain             a next address outside the overflow region or not a multiple of 128
 ====  ================  =========================================================
 
 A poisoned entry's image is never applied or written, and its tuples are
 counted as dropped. A read error in the scan phase drops that bucket's
 records. An error after the first one in the same job is counted only.
+
+The next-bucket address is checked when an entry would read the next bucket
+of its chain for its hop list. An address below ``OVF_BASE[c]``, at or past
+``OVF_LIMIT[c]`` or not a multiple of 128 raises the chain error, and
+``ERR_ADDR`` holds it as read from the header. No read is issued to it, and
+it counts in neither ``BUCKET_READS`` nor ``CHAIN_HOPS``. The hop list is
+dropped and counted in ``DROPPED``, and the image is written back only if it
+holds applied updates.
 
 Stops
 -----
@@ -384,9 +393,10 @@ so they complete in order. A channel reads a bucket only after every write it
 issued to that bucket has its B response. A channel addresses only its own
 table and overflow region, as long as every bucket with the job's epoch in
 them was written by the block in this job (software zeroes a region before it
-reuses an epoch on it). The next-bucket address of a chain is not checked
-against the region, so a corrupt chain can lead a read elsewhere before the
-chain error stops the job. A memory transaction is outstanding from the first
+reuses an epoch on it). A chain is followed only to a next-bucket address
+that is a multiple of 128, at least ``OVF_BASE[c]`` and below
+``OVF_LIMIT[c]``, so even a corrupt chain leads no read out of the region
+(see "Errors"). A memory transaction is outstanding from the first
 cycle its ``VALID`` is raised until its response is taken. A drain or stop
 completes only when no ``VALID`` is raised and nothing is outstanding.
 

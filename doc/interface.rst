@@ -297,6 +297,17 @@ probe that would read its ``N+1``-th overflow bucket, where
 ``N = (OVF_LIMIT[c] - OVF_BASE[c]) / 64``, raises the chain error and the job
 stops.
 
+A ``next`` address is followed only when it names a whole bucket of the
+channel's overflow region: a multiple of 64, at least ``OVF_BASE[c]`` and
+below ``OVF_LIMIT[c]``. Any other ``next`` of a bucket with the job's epoch
+and ``next_valid`` set raises the chain error with that address, as read from
+the header, and no read is issued to it. A probe that has already taken ``N``
+hops reports the chain longer than the region instead. Either way the refused
+read is not counted in ``BUCKET_READS`` or ``CHAIN_HOPS``. The build engine
+never reads a bucket through ``next``. It copies a full home bucket's ``next``
+fields into the overflow bucket unchecked, and the probe checks them when it
+gets there.
+
 Joins
 -----
 
@@ -750,6 +761,9 @@ Errors
    * - 6
      - chain longer than the overflow region
      - address of the home bucket
+   * - 6
+     - ``next`` outside the overflow region or not a multiple of 64
+     - that ``next`` address
 
 The first error of a job is captured in ``ERR_INFO`` and ``ERR_ADDR`` with its
 channel and phase. Later errors reported before the stop completes only
