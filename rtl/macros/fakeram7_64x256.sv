@@ -13,22 +13,29 @@ module fakeram7_64x256 (
 
   logic [Width-1:0] mem[Words];
 
+  function automatic logic [Width-1:0] random_word();
+    logic [Width-1:0] word;
+    for (int unsigned b = 0; b < Width; b += 32) begin
+      word[b+:32] = $urandom;
+    end
+    return word;
+  endfunction
+
   // Contents and read data start random, as a powered-up SRAM
   initial begin
     for (int unsigned w = 0; w < Words; w++) begin
-      for (int unsigned b = 0; b < Width; b += 32) begin
-        mem[w][b+:32] = $urandom;
-      end
+      mem[w] = random_word();
     end
-    for (int unsigned b = 0; b < Width; b += 32) begin
-      rd_out[b+:32] = $urandom;
-    end
+    rd_out = random_word();
   end
 
-  // Read data holds over cycles without a read
+  // Read data holds over idle cycles only. The macro gives no promise for its
+  // output in a write cycle, so the model replaces it with random data there,
+  // and a design that keeps using an old read across a write fails its checks.
   always @(posedge clk) begin
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
+      rd_out       <= random_word();
     end
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];

@@ -31,6 +31,9 @@ module fakeregfile_128x64 (
 
   // A read of the word being written returns random data. The collision check
   // samples the write port at the read edge, so it holds for a shared clock.
+  // Read data holds over idle cycles only: a write cycle without a read
+  // replaces it with random data, because the macro does not promise to keep
+  // its output then.
   always @(posedge rclk) begin
     if (ren_in) begin
       if (wen_in && (waddr_in == raddr_in)) begin
@@ -38,6 +41,8 @@ module fakeregfile_128x64 (
       end else begin
         rdata_out <= mem[raddr_in];
       end
+    end else if (wen_in) begin
+      rdata_out <= {$urandom, $urandom};
     end
   end
 
