@@ -538,14 +538,20 @@ high for the whole scan phase.
   from registers. A bucket with a failed beat is reported and dropped, and a
   bucket that lands under ``stop`` is dropped. Other buckets enter the landed
   queue, in landing order.
-- Extraction reads the header of the landed queue's head from macro 0 and
-  holds it in that macro's read register. A header of another epoch, or with
+- Extraction reads the header of the landed queue's head from macro 0. The
+  header is decoded from the read register in the next cycle, and its slot
+  count is kept in a flop while it waits. A header of another epoch, or with
   count 0, frees the entry at once.
 - Valid slots are read one per cycle, and each record is presented to the
-  record queue straight from the read register of its macro. No macro is
-  read again until the record is taken. This rests on the RAM macro holding
-  its read data through cycles in which a landing beat writes it, as the
-  macro model does.
+  record queue from the read register of its macro in the cycle after the
+  read. A record that is not taken in that cycle is copied into a 256-bit
+  hold register and presented from there. No macro is read again until the
+  record is taken.
+- A macro's read data is defined only until the macro's next write, and
+  landing beats write the macros at any time. For this reason nothing waits
+  in a read register. Holding ``RREADY`` low instead would break the rule
+  that ``RREADY`` stays high, and it would stall reads whenever the sink
+  stalls.
 - A landing beat always has its macro, and the header or slot read waits a
   cycle.
 

@@ -278,12 +278,16 @@ module avh_gb_scan_engine
   end
 
   // HEADER READ
-  // The header stays in the read register of RAM 0 until it is taken, since
-  // nothing else reads that RAM.
+  // The header is decoded from RAM 0 in the cycle after its read and its slot
+  // count is kept in a flop from then on. A landing beat can write RAM 0 while
+  // the header waits, and the macro output is not defined after a write.
   logic              hdr_read;
   logic              hdr_valid_q;
+  logic              hdr_fresh_q;  // header in the read register of RAM 0
   entry_t            hdr_entry_q;
   avh_gb_hdr_t       hdr;
+  logic        [1:0] hdr_ram_slots;
+  logic        [1:0] hdr_slots_q;
   logic        [1:0] hdr_slots;
   logic              hdr_take;
   logic              hdr_release;
@@ -293,7 +297,8 @@ module avh_gb_scan_engine
   assign land_pop = hdr_read;
 
   assign hdr = avh_gb_hdr_t'(bram_rdata[0]);
-  assign hdr_slots = (hdr.epoch == job.epoch) ? hdr.count : 2'd0;
+  assign hdr_ram_slots = (hdr.epoch == job.epoch) ? hdr.count : 2'd0;
+  assign hdr_slots = hdr_fresh_q ? hdr_ram_slots : hdr_slots_q;
   assign hdr_take = hdr_valid_q && !ctrl.stop && ((hdr_slots == 2'd0) || slot_free);
   assign hdr_release = hdr_take && (hdr_slots == 2'd0);
 
@@ -317,10 +322,22 @@ module avh_gb_scan_engine
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_fresh_q <= 1'b0;
+      hdr_slots_q <= '0;
+    end else begin
+      hdr_fresh_q <= hdr_read;
+      if (hdr_fresh_q) begin
+        hdr_slots_q <= hdr_ram_slots;
+      end
+    end
+  end
+
   // SLOT READS
-  // A record is presented straight from the read register of its slot's RAM,
-  // which holds over cycles without a read, and no RAM is read again until
-  // the record is taken.
+  // A record is presented from the read register of its slot's RAM in the
+  // cycle after the read. One not taken then moves to a hold register, since a
+  // landing beat may write that RAM before the record is taken.
   logic               slot_active_q;
   entry_t             slot_entry_q;
   logic   [      1:0] slot_count_q;
@@ -330,6 +347,7 @@ module avh_gb_scan_engine
   logic               slot_last;
   logic               slot_release;
   logic               rec_valid_q;
+  logic               rec_fresh_q;  // record in its RAM's read register
   logic   [BeatW-1:0] rec_beat_q;
 
   assign slot_beat = BeatW'(slot_index_q) + 1'b1;
@@ -362,19 +380,36 @@ module avh_gb_scan_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid_q <= 1'b0;
+      rec_fresh_q <= 1'b0;
       rec_beat_q  <= '0;
     end else if (ctrl.stop) begin
       rec_valid_q <= 1'b0;
+      rec_fresh_q <= 1'b0;
     end else if (slot_read) begin
       rec_valid_q <= 1'b1;
+      rec_fresh_q <= 1'b1;
       rec_beat_q  <= slot_beat;
-    end else if (rec_ready) begin
-      rec_valid_q <= 1'b0;
+    end else begin
+      rec_fresh_q <= 1'b0;
+      if (rec_ready) begin
+        rec_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  avh_gb_slot_t rec_ram;
+  avh_gb_slot_t rec_hold_q;
+
+  assign rec_ram = avh_gb_slot_t'(bram_rdata[rec_beat_q]);
+
+  always_ff @(posedge clk) begin
+    if (rec_fresh_q && !rec_ready) begin
+      rec_hold_q <= rec_ram;
     end
   end
 
   assign rec_valid = rec_valid_q;
-  assign rec       = avh_gb_slot_t'(bram_rdata[rec_beat_q]);
+  assign rec       = rec_fresh_q ? rec_ram : rec_hold_q;
 
   always_comb begin
     for (int unsigned b = 0; b < GbBucketBeats; b++) begin
@@ -498,9 +533,25 @@ module avh_gb_scan_engine
       (job.log2_buckets <= Log2BucketsW'(GbLog2BucketsMax)));
   a_bump_order :
   assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> bump >= chan_cfg.ovf_base);
+  a_rec_fresh_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_fresh_q |-> rec_valid_q);
+  a_rec_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_fresh_q && !rec_ready && !ctrl.stop |=> !rec_fresh_q && (rec_hold_q == $past(
+      rec_ram
+  )));
+  a_hdr_fresh_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_fresh_q |-> hdr_valid_q);
+  a_hdr_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_valid_q && !hdr_fresh_q |-> hdr_slots == $past(
+      hdr_slots
+  ));
   a_header_slot_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
     hdr_valid_q && slot_active_q |-> hdr_entry_q != slot_entry_q);
+  a_report_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) err.valid |-> !done);
   a_done_idle :
   assert property (@(posedge clk) disable iff (!rst_n) done && !ctrl.phase_start |-> idle);
   /* verilator lint_on SYNCASYNCNET */

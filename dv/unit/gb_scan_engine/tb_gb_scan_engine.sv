@@ -121,6 +121,7 @@ module tb_gb_scan_engine;
   longint unsigned reads_counted;
   bit checking;
   bit stop_seen_q;  // stop was high in the cycle before
+  bit done_seen;  // done raised since the start
   bit ar_pending_at_stop;
   tb_addr_t ar_addr_at_stop;
   bit [255:0] table_records[$];  // records of the last table, for a rescan
@@ -152,10 +153,11 @@ module tb_gb_scan_engine;
   endfunction
 
   // Fills the home buckets and the first ovf_used overflow buckets; about one
-  // in stale_in buckets carries another epoch, one in error_in reads with an error.
+  // in stale_in buckets carries another epoch, one in error_in reads with an
+  // error, and error_last makes the last bucket read with an error.
   function automatic void fill_table(input int unsigned log2_buckets, input int unsigned ovf_used,
                                      input bit [15:0] epoch, input int unsigned stale_in,
-                                     input int unsigned error_in);
+                                     input int unsigned error_in, input bit error_last = 1'b0);
     int unsigned total;
     tb_addr_t    addr;
     bit [15:0]   bucket_epoch;
@@ -179,7 +181,9 @@ module tb_gb_scan_engine;
       count = $urandom_range(3, 0);
       data = random_bucket(addr, bucket_epoch, count);
       write_bucket(addr, data);
-      if (error_in != 0 && $urandom_range(error_in - 1, 0) == 0) begin
+      if ((error_in != 0 && $urandom_range(
+              error_in - 1, 0
+          ) == 0) || (error_last && b == total - 1)) begin
         error_bucket[addr] = $urandom_range(1, 0) ? TbRespDecErr : TbRespSlvErr;
         mem.inject_read_error(addr, error_bucket[addr]);
       end else if (bucket_epoch == epoch) begin
@@ -241,7 +245,11 @@ module tb_gb_scan_engine;
         records_seen++;
       end
 
-      // Error reports
+      // Error reports, every one ahead of done
+      if (err.valid && (done || done_seen)) begin
+        fail($sformatf("error for %h reported with or after done", err.addr));
+      end
+      done_seen = done_seen || done;
       if (err.valid) begin
         if (!error_bucket.exists(tb_tuple_addr(err.addr))) begin
           fail($sformatf("error reported for %h, which answered OKAY", err.addr));
@@ -278,6 +286,7 @@ module tb_gb_scan_engine;
     ar_seen       = 0;
     records_seen  = 0;
     reads_counted = 0;
+    done_seen     = 1'b0;
     @(posedge clk);
     ctrl.phase       <= GbPhaseScan;
     ctrl.phase_start <= 1'b1;
@@ -324,11 +333,12 @@ module tb_gb_scan_engine;
 
   task automatic full_scan(input string name, input int unsigned log2_buckets,
                            input int unsigned ovf_used, input int unsigned stale_in,
-                           input int unsigned error_in, input int unsigned ready);
+                           input int unsigned error_in, input int unsigned ready,
+                           input bit error_last = 1'b0);
     bit [15:0] epoch;
     test_name = name;
     epoch = 16'($urandom());
-    fill_table(log2_buckets, ovf_used, epoch, stale_in, error_in);
+    fill_table(log2_buckets, ovf_used, epoch, stale_in, error_in, error_last);
     ready_pct = ready;
     start_scan(log2_buckets, ovf_used, epoch, 1'b0);
     wait_done(400_000);
@@ -461,6 +471,8 @@ module tb_gb_scan_engine;
     full_scan("stalled_sink", 7, 3, 0, 0, 2);
     knobs.set_ready();
     full_scan("read_errors", 8, 16, 5, 8, 60);
+    full_scan("last_bucket_error", 6, 3, 4, 0, 100, 1'b1);
+    full_scan("last_bucket_error_stalled", 5, 0, 0, 0, 5, 1'b1);
     stop_scan("stop_early", 20);
     full_scan("scan_after_stop", 6, 4, 4, 0, 80);
     stop_scan("stop_late", 300);
