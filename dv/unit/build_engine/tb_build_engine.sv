@@ -194,6 +194,14 @@ module tb_build_engine;
     end
   end
 
+  // The build reads home buckets only
+  always @(posedge clk) begin
+    if (rst_n && axi_req.ar_valid && axi_rsp.ar_ready &&
+        (axi_req.ar.addr < TableBase || axi_req.ar.addr >= OvfBase)) begin
+      fail($sformatf("read of %h outside the table", axi_req.ar.addr));
+    end
+  end
+
   // COVERAGE OF THE HAZARDS (seen inside the engine)
   int unsigned most_entries;
   int unsigned most_slots;
@@ -466,6 +474,59 @@ module tb_build_engine;
     check(1);
   endtask
 
+  // Home buckets of the job's epoch, empty but with a next address below,
+  // past or inside the overflow region off a bucket. The build never reads
+  // through next: no error, no read outside the table, and the spills carry the
+  // address to the end of the chain unchanged.
+  task automatic test_bad_next();
+    for (int variant = 0; variant < 3; variant++) begin
+      index_q_t            indices;
+      avh_bucket_t         image;
+      bucket_addr_t        bucket;
+      logic [AxiAddrW-1:0] next;
+      int unsigned         chain;
+      int unsigned         tuples;
+      memory_mode(0);
+      start_build(EpochW'($urandom_range(16'hfffe, 1)), OvfBuckets);
+      indices = board.pick_indices(1);
+      unique case (variant)
+        0: next = OvfBase - AxiAddrW'($urandom_range(4, 1) * BucketBytes);
+        1: next = chan_cfg.ovf_limit + AxiAddrW'($urandom_range(3) * BucketBytes);
+        default:
+        next = OvfBase + AxiAddrW'($urandom_range(OvfBuckets - 1) * BucketBytes) +
+            AxiAddrW'($urandom_range(BucketBytes - 1, 1));
+      endcase
+      bucket = bucket_addr_t'((TableBase >> BucketAddrLsb) + AxiAddrW'(indices[0]));
+      image = '0;
+      image.hdr.epoch = epoch;
+      image.hdr.next_valid = 1'b1;
+      image.hdr.next = next;
+      mem.mem[bucket] = image;
+      for (int b = 0; b < 4; b++) board.add_batch($urandom_range(6, 2), indices, 0);
+      finish_phase();
+      if (board.errors.size() != 0) fail($sformatf("error reported: %p", board.errors[0]));
+      check(0, int'(indices[0]));
+
+      // Walk the chain: every tuple sent, the last bucket still names the address
+      chain  = 0;
+      tuples = 0;
+      forever begin
+        image = mem.peek(bucket);
+        tuples += image.hdr.count;
+        chain++;
+        if (!image.hdr.next_valid) fail("bad next: the chain lost its next address");
+        if (image.hdr.next == next) break;
+        if (image.hdr.next < OvfBase || image.hdr.next >= bump || chain > OvfBuckets) begin
+          fail($sformatf("bad next: chain leads to %h", image.hdr.next));
+        end
+        bucket = image.hdr.next[AxiAddrW-1:BucketAddrLsb];
+      end
+      if (tuples != board.sent.size()) begin
+        fail($sformatf("bad next: %0d tuples in the chain, %0d sent", tuples, board.sent.size()));
+      end
+    end
+  endtask
+
   initial begin
     string tests[$];
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -491,7 +552,8 @@ module tb_build_engine;
           "read_error",
           "write_error",
           "stop",
-          "reset"
+          "reset",
+          "bad_next"
       };
     end else begin
       tests.push_back(test_name);
@@ -509,6 +571,7 @@ module tb_build_engine;
         "write_error": test_write_error();
         "stop": test_stop();
         "reset": test_reset();
+        "bad_next": test_bad_next();
         default: fail({"unknown test ", tests[t]});
       endcase
     end
