@@ -42,6 +42,7 @@ package avh_tests_pkg;
   `include "avh_test_stop_offsets.svh"
   `include "avh_test_build_stop_offsets.svh"
   `include "avh_test_input_pressure.svh"
+  `include "avh_test_chain_region.svh"
 
   function automatic avh_test_base avh_create_test(string name, avh_tb_env env);
     avh_test_smoke         smoke;
@@ -81,6 +82,7 @@ package avh_tests_pkg;
     avh_test_stop_offsets stop_offsets;
     avh_test_build_stop_offsets build_stop_offsets;
     avh_test_input_pressure input_pressure;
+    avh_test_chain_region chain_region;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -221,6 +223,10 @@ package avh_tests_pkg;
       "input_pressure": begin
         input_pressure = new(env);
         return input_pressure;
+      end
+      "chain_region": begin
+        chain_region = new(env);
+        return chain_region;
       end
       "stress_random": begin
         stress_random = new(env);
