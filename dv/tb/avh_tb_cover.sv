@@ -378,6 +378,9 @@ module avh_tb_cover
   err_overflow_build :
   cover property (@(posedge clk) read_done && ar_addr_q == RegErrInfo && read_data[ErrValid] &&
                   read_data[3:0] == 4'd5 && read_data[17:16] == PhaseBuild);
+  err_chain_build :
+  cover property (@(posedge clk) read_done && ar_addr_q == RegErrInfo && read_data[ErrValid] &&
+                  read_data[3:0] == 4'd6 && read_data[17:16] == PhaseBuild);
   err_chain_probe :
   cover property (@(posedge clk) read_done && ar_addr_q == RegErrInfo && read_data[ErrValid] &&
                   read_data[3:0] == 4'd6 && read_data[17:16] == PhaseProbe);
