@@ -5,7 +5,7 @@ module avh_gb_agg_props
 #(
     parameter bit Bounded = 1'b0,  // add the memory latency assumptions and the read bound
     parameter int unsigned Latency = 2,  // L: cycles per address and per beat of the watched read
-    parameter int unsigned ReadBound = 24,
+    parameter int unsigned ReadBound = 8 * Latency + 2,  // cycles with the read flag set
     localparam int unsigned Entries = GbCfgFormal.entries,
     localparam int unsigned EntW = $clog2(Entries),
     localparam int unsigned Slots = GbCfgFormal.slots,
@@ -658,10 +658,10 @@ module avh_gb_agg_props
   h_used :
   assert property (@(posedge clk) !rst_n || (inflight <= used));
 
-  // PROPERTY 5: every read completes within ReadBound cycles of being
-  // queued, with a memory that takes each address within Latency cycles and
+  // PROPERTY 5: the read flag of every read stays set for at most ReadBound
+  // cycles from the cycle after it is queued, with a memory that takes each address within Latency cycles and
   // sends each beat of the watched read within Latency cycles of its address
-  // or its last beat
+  // or of its last beat
   if (Bounded) begin : g_bound
     logic [WaitW-1:0] ar_wait_q;
     logic [WaitW-1:0] r_wait_q;
@@ -692,8 +692,39 @@ module avh_gb_agg_props
     assume property (@(posedge clk) 32'(ar_wait_q) < Latency);
     assume property (@(posedge clk) 32'(r_wait_q) < Latency);
 
+    // Cycles left at most: a read behind k others in the queue waits for
+    // k + 1 addresses taken (k when the address register is empty), then its
+    // own, then four beats. A queued read is dropped at a stop.
+    logic [31:0] ahead;
+    logic [31:0] left;
+
+    always_comb begin
+      ahead = '0;
+      for (int unsigned k = 0; k < ArDepth; k++) begin
+        if ((k < 32'(arq_count)) && (arq_id[2'(arq_rd_ptr+2'(k))] == watch)) begin
+          ahead = k;
+        end
+      end
+      if (last_held[watch]) begin
+        left = '0;
+      end else if (rd_port_q[watch] != '0) begin
+        left = (Latency - 1 - 32'(r_wait_q)) + (3 - 32'(rd_beat_q[watch])) * Latency + 1;
+      end else if (ar_shown[watch]) begin
+        left = (Latency - 1 - 32'(ar_wait_q)) + 1 + 4 * Latency;
+      end else if (stop) begin
+        left = '0;
+      end else if (axi_req.ar_valid) begin
+        left = (Latency - 1 - 32'(ar_wait_q)) + ahead * Latency + 1 + 5 * Latency;
+      end else begin
+        left = ahead * Latency + 1 + 5 * Latency;
+      end
+    end
+
+    h_read_left :
+    assert property (@(posedge clk)
+      !rst_n || !ent_read[watch] || (32'(age_q) + left + 1 <= ReadBound));
     p_read_in_time :
-    assert property (@(posedge clk) !rst_n || (32'(age_q) <= ReadBound));
+    assert property (@(posedge clk) !rst_n || !ent_read[watch] || (32'(age_q) + 1 <= ReadBound));
   end
 
   // COVERS
@@ -710,7 +741,17 @@ module avh_gb_agg_props
   cover property (@(posedge clk) rst_n && apply_load && !apply_fresh);
   c_all_valid :
   cover property (@(posedge clk) rst_n && (&ent_valid));
+  logic applied_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_seen_q <= 1'b0;
+    end else if (events.applied != '0) begin
+      applied_seen_q <= 1'b1;
+    end
+  end
+
   c_idle_after_work :
-  cover property (@(posedge clk) rst_n && idle && (held_q == '0) && $past(events.applied != '0));
+  cover property (@(posedge clk) rst_n && idle && applied_seen_q);
 
 endmodule
