@@ -579,14 +579,15 @@ them. A record taken in cycle c is on ``m_axis`` in c+1 when the register is
 free.
 
 - A scan opens at its ``phase_start``. Its end marker is pushed when every
-  channel's ``done`` is high and no queue presents a record, and it carries
-  the count of records sent into the output stage, the ``APPLIED`` and
-  ``DROPPED`` values (one cycle behind the counters) and the abort, error
-  and rescan flags.
+  channel's ``done`` is high, no queue presents a record and control's
+  ``error_pending`` is low. It carries the count of records sent into the
+  output stage, the ``APPLIED`` and ``DROPPED`` values (one cycle behind the
+  counters) and the abort, error and rescan flags.
 - After ``stop`` with a scan open, no record is taken. A record beat in the
   skid entry, never presented, is dropped and taken off the count, the
   presented beat stays valid until taken, and the aborted marker is pushed
-  behind it. A stop after the normal marker has been pushed changes nothing.
+  behind it once ``error_pending`` is low. A stop after the normal marker has
+  been pushed changes nothing.
 - ``emitted`` gives the records of a taken beat one cycle late, and
   ``marker_sent`` pulses one cycle after the marker is taken.
   ``marker_pending`` is high from the scan's start until its marker is taken.
@@ -605,15 +606,17 @@ the descriptor check and the join's ``avh_err_capture``.
   owed blocks start and rescan ahead of every other cause.
 - ``finish`` sets the finish flag, which raises ``boundary``. The state
   moves to drain on the registered ``held`` of the ingress.
-- The scan ends four cycles after the registered ``marker_sent``, so that a
-  channel error reported with the last bucket still reaches the capture
-  while the job is active.
+- The scan ends on the registered ``marker_sent``.
 - Error capture takes reports in aggregate, drain, scan and stopping. A
   report outside stopping starts a stop that ends in the error state. A
   report in stopping, after an abort, makes that stop end in the error state
   as well.
-- The marker's error flag is the capture's valid bit or a report seen in the
-  last three cycles.
+- ``error_pending`` is high while a channel's error register holds a report
+  or a report is in one of the capture's three stages. The collector forms no
+  end marker while it is high, so the marker's error flag, which is the
+  capture's valid bit, includes every report made before the marker. A report
+  in the scan reaches the capture while the state is still scan, so its stop
+  ends the scan with the aborted marker.
 - Table valid is set when the drain completes, and cleared by a start and by
   every accepted descriptor write.
 

@@ -199,6 +199,12 @@ formed, with every record sent, leaves that marker to close the packet, and
 no aborted marker follows. Every record of a scan is followed by that scan's marker, so
 no record of a stopped scan appears in the next scan's packet.
 
+The end marker is formed only after every error reported by a channel before
+it has been captured, so its error bit includes all of them. A read error in
+the scan phase is captured while the scan runs and stops it as under
+"Errors", so that scan ends with the aborted marker, with the error bit set,
+and the state after the stop is error.
+
 Registers
 ---------
 

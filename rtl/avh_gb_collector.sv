@@ -15,6 +15,7 @@ module avh_gb_collector
     input  logic         [GroupCountW-1:0] applied,
     input  logic         [GroupCountW-1:0] dropped,
     input  logic                           error_seen,
+    input  logic                           error_pending,
     output logic         [    StreamW-1:0] m_axis_tdata,
     output logic         [StreamKeepW-1:0] m_axis_tkeep,
     output logic                           m_axis_tlast,
@@ -149,13 +150,16 @@ module avh_gb_collector
   beat_t                     skid_q;  // output stage entry not yet presented
   logic                      skid_valid_q;
   logic                      skid_drop;
-  // Every queue is empty once every channel is done and none presents a record.
+  // Every queue is empty once every channel is done and none presents a
+  // record. The marker also waits for error reports still on their way to the
+  // capture, so that its error flag includes them.
   logic                      all_done;
   avh_gb_marker_t            marker;
   logic           [KeyW-1:0] records_q;  // records of this scan sent into the output stage
 
-  assign all_done    = (&done_vec) && (requests == '0);
-  assign marker_push = scan_open_q && beat_ready && (abort_q || (all_done && !ctrl.stop));
+  assign all_done = (&done_vec) && (requests == '0);
+  assign marker_push = scan_open_q && beat_ready && !error_pending &&
+      (abort_q || (all_done && !ctrl.stop));
 
   always_comb begin
     marker                         = '0;

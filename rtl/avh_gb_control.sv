@@ -25,14 +25,15 @@ module avh_gb_control
     output logic                            finish_pending,
 
     // Errors
-    input  avh_err_t                   chan_err   [Cfg.channels],
+    input  avh_err_t                   chan_err     [Cfg.channels],
     output logic                       err_valid,
     output avh_err_e                   err_code,
     output logic       [    ChanW-1:0] err_channel,
     output avh_phase_e                 err_phase,
     output logic       [ AxiAddrW-1:0] err_addr,
     output logic       [LiteDataW-1:0] err_count,
-    output logic                       error_seen,                 // for the end marker
+    output logic                       error_seen,                   // for the end marker
+    output logic                       error_pending,                // for the end marker to wait
 
     // Datapath
     output avh_gb_ctrl_t ctrl,
@@ -54,13 +55,9 @@ module avh_gb_control
   localparam int unsigned CmdW = GbCtrlAbort + 1;
 
   // A command is decided CheckCycles after it arrives, once the descriptor
-  // check has seen the last descriptor write. The scan ends ErrCycles after
-  // the marker is taken, so a channel error reported with the last bucket
-  // still reaches the capture while the job is active.
+  // check has seen the last descriptor write.
   localparam int unsigned CheckCycles = 2;
   localparam int unsigned CheckCountW = $clog2(CheckCycles + 1);
-  localparam int unsigned ErrCycles = 4;
-  localparam int unsigned ErrCountW = $clog2(ErrCycles + 1);
 
   avh_gb_state_e                state_q;
 
@@ -251,6 +248,7 @@ module avh_gb_control
   localparam avh_cfg_t CaptureCfg = avh_gb_router_cfg(Cfg);
 
   avh_phase_e capture_phase;
+  logic       capture_active;
   logic       err_take;
   logic       err_first;
   logic       err_stop;
@@ -263,6 +261,8 @@ module avh_gb_control
     endcase
   end
 
+  assign capture_active = state_q inside {GbStAggregate, GbStDrain, GbStScan, GbStStopping};
+
   avh_err_capture #(
       .Cfg(CaptureCfg)
   ) u_err_capture (
@@ -270,7 +270,7 @@ module avh_gb_control
       .rst_n      (rst_n),
       .chan_err   (chan_err),
       .phase      (capture_phase),
-      .active     (state_q inside {GbStAggregate, GbStDrain, GbStScan, GbStStopping}),
+      .active     (capture_active),
       .clear      (go_start),
       .take       (err_take),
       .first      (err_first),
@@ -284,7 +284,10 @@ module avh_gb_control
 
   assign err_stop = err_take && state_q != GbStStopping;
 
-  // Reports still on their way through the capture count for the marker
+  // REPORTS IN FLIGHT
+  // The end marker is formed only while no report is held in a channel or on
+  // its way through the capture's stages, so its error flag is the captured
+  // error alone and covers every report made before it.
   localparam int unsigned CaptureCycles = 3;
 
   logic [CaptureCycles-1:0] err_recent_q;
@@ -305,33 +308,32 @@ module avh_gb_control
     end
   end
 
-  assign error_seen = err_valid || |err_recent_q;
+  assign error_pending = err_reported || |err_recent_q;
+  assign error_seen    = err_valid;
 
   // STATE MACHINE
-  avh_gb_state_e                 state_d;
-  avh_gb_phase_e                 phase_q;
-  avh_gb_phase_e                 phase_d;
-  logic                          finish_q;
-  logic                          finish_d;
-  logic                          rescan_q;
-  logic                          rescan_d;
-  logic                          stop_error_q;
-  logic                          stop_error_d;
-  logic                          marker_seen_q;
-  logic          [ErrCountW-1:0] end_wait_q;
-  logic                          phase_start_d;
-  logic                          drain_complete;
-  logic                          stop_complete;
-  logic                          scan_complete;
-  logic                          scan_done_event;
-  logic                          stop_done_event;
-  logic                          error_event;
-  avh_gb_ctrl_t                  ctrl_d;
+  avh_gb_state_e state_d;
+  avh_gb_phase_e phase_q;
+  avh_gb_phase_e phase_d;
+  logic          finish_q;
+  logic          finish_d;
+  logic          rescan_q;
+  logic          rescan_d;
+  logic          stop_error_q;
+  logic          stop_error_d;
+  logic          marker_seen_q;
+  logic          phase_start_d;
+  logic          drain_complete;
+  logic          stop_complete;
+  logic          scan_complete;
+  logic          scan_done_event;
+  logic          stop_done_event;
+  logic          error_event;
+  avh_gb_ctrl_t  ctrl_d;
 
   assign drain_complete = state_q == GbStDrain && drain_quiet_q;
-  assign stop_complete = state_q == GbStStopping && stop_quiet_q;
-  assign scan_complete  = state_q == GbStScan && marker_seen_q
-                          && end_wait_q == ErrCountW'(ErrCycles);
+  assign stop_complete  = state_q == GbStStopping && stop_quiet_q;
+  assign scan_complete  = state_q == GbStScan && marker_seen_q;
 
   always_comb begin
     state_d         = state_q;
@@ -421,7 +423,6 @@ module avh_gb_control
       rescan_q      <= 1'b0;
       stop_error_q  <= 1'b0;
       marker_seen_q <= 1'b0;
-      end_wait_q    <= '0;
       table_valid_q <= 1'b0;
       ctrl          <= '0;
     end else begin
@@ -434,11 +435,6 @@ module avh_gb_control
 
       if (state_d != GbStScan || phase_start_d) begin
         marker_seen_q <= 1'b0;
-        end_wait_q    <= '0;
-      end else if (marker_seen_q) begin
-        if (end_wait_q != ErrCountW'(ErrCycles)) begin
-          end_wait_q <= end_wait_q + 1'b1;
-        end
       end else if (marker_sent_q) begin
         marker_seen_q <= 1'b1;
       end
@@ -553,6 +549,16 @@ module avh_gb_control
   assert property (@(posedge clk) disable iff (!rst_n) stop_complete |-> $past(
       state_q == GbStStopping, 2
   ));
+
+  // The in-flight window matches the capture's pipeline
+  a_report_captured :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_reported |-> ##CaptureCycles (err_take || !capture_active));
+
+  a_pending_ends_captured :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      error_pending && capture_active
+  ) && !error_pending |-> err_valid);
 
   a_drain_held :
   assert property (@(posedge clk) disable iff (!rst_n)

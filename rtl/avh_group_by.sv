@@ -155,6 +155,7 @@ module avh_group_by
   logic [GroupCountW-1:0] applied_total;
   logic [GroupCountW-1:0] dropped_total;
   logic                   error_seen;
+  logic                   error_pending;
 
   avh_gb_collector #(
       .Cfg(Cfg)
@@ -169,6 +170,7 @@ module avh_group_by
       .applied       (applied_total),
       .dropped       (dropped_total),
       .error_seen    (error_seen),
+      .error_pending (error_pending),
       .m_axis_tdata  (m_axis_tdata),
       .m_axis_tkeep  (m_axis_tkeep),
       .m_axis_tlast  (m_axis_tlast),
@@ -235,6 +237,7 @@ module avh_group_by
       .err_addr                (err_addr),
       .err_count               (err_count),
       .error_seen              (error_seen),
+      .error_pending           (error_pending),
       .ctrl                    (ctrl),
       .ctrl_next               (ctrl_next),
       .counter_clear           (counter_clear),

@@ -47,6 +47,7 @@ module tb_gb_collector;
   logic         [GroupCountW-1:0] applied;
   logic         [GroupCountW-1:0] dropped;
   logic                           error_seen;
+  logic                           error_pending;
   logic         [    StreamW-1:0] m_axis_tdata;
   logic         [StreamKeepW-1:0] m_axis_tkeep;
   logic                           m_axis_tlast;
@@ -70,6 +71,7 @@ module tb_gb_collector;
       .applied       (applied),
       .dropped       (dropped),
       .error_seen    (error_seen),
+      .error_pending (error_pending),
       .m_axis_tdata  (m_axis_tdata),
       .m_axis_tkeep  (m_axis_tkeep),
       .m_axis_tlast  (m_axis_tlast),
@@ -85,14 +87,15 @@ module tb_gb_collector;
   // Each channel has records still to come from its scan engine and a record
   // queue of the configured depth. Done is raised once the engine has pushed
   // its last record, while the queue may still hold records.
-  bit          [255:0] supply          [Channels] [$];
-  bit          [255:0] queue           [Channels] [$];
-  bit                  engine_done     [Channels];
+  bit          [255:0] supply                                           [Channels] [$];
+  bit          [255:0] queue                                            [Channels] [$];
+  bit                  engine_done                                      [Channels];
   int unsigned         supply_pct = 50;
   int unsigned         ready_pct = 100;
   bit                  flush_queues;
   bit                  checking;
   bit                  expect_abort;
+  bit                  hold_done;  // channel 0's engine is not done yet
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -120,7 +123,8 @@ module tb_gb_collector;
         in_rec[c]    <= (queue[c].size() != 0) ? queue[c][0] : '0;
         scan_done[c] <= engine_done[c];
         engine_done[c] = engine_done[c] ||
-            (supply[c].size() == 0 && !flush_queues && !expect_abort && checking);
+            (supply[c].size() == 0 && !flush_queues && !expect_abort && checking &&
+             !(c == 0 && hold_done));
       end
       m_axis_tready <= ($urandom_range(99, 0) < ready_pct);
     end
@@ -137,6 +141,7 @@ module tb_gb_collector;
   int unsigned markers;
   int unsigned markers_sent;
   bit expect_rescan;
+  bit last_marker_error;
   bit marker_taken_q;
   int unsigned waits[Channels];
   longint unsigned first_beat_cycle;
@@ -283,6 +288,7 @@ module tb_gb_collector;
     end
     if (marker[112] != expect_abort) fail($sformatf("marker aborted flag %0d", marker[112]));
     if (marker[113] != error_seen) fail($sformatf("marker error flag %0d", marker[113]));
+    last_marker_error = marker[113];
     if (marker[114] != expect_rescan) fail($sformatf("marker rescan flag %0d", marker[114]));
     if (marker[127:115] != '0) fail("marker reserved flags not 0");
     if (marker[191:128] != 64'(applied)) fail($sformatf("marker applied %h", marker[191:128]));
@@ -430,6 +436,44 @@ module tb_gb_collector;
     emitted_sum = 0;
   endtask
 
+  // A channel error report reaches the capture ReportCycles after it leaves the
+  // channel, and is pending until then, as control signals it. The report
+  // starts offset cycles before channel 0, the last one, raises done.
+  localparam int unsigned ReportCycles = 4;
+
+  task automatic late_error(input int unsigned offset);
+    longint unsigned start;
+    test_name  = $sformatf("late_error_%0d", offset);
+    supply_pct = 100;
+    ready_pct  = 100;
+    error_seen    <= 1'b0;
+    error_pending <= 1'b0;
+    hold_done = 1'b1;
+    fill(3, 1'b1);
+    start_scan(1'b0);
+    start = cycle;
+    while ((owed_count != 0 || held_count != 0) && cycle - start < 2000) @(posedge clk);
+    repeat (5) @(posedge clk);
+    if (markers != 0) fail("marker before the last channel is done");
+    fork
+      begin
+        repeat (offset) @(posedge clk);
+        hold_done = 1'b0;
+      end
+      begin
+        error_pending <= 1'b1;
+        repeat (ReportCycles) @(posedge clk);
+        error_pending <= 1'b0;
+        error_seen    <= 1'b1;
+      end
+    join
+    wait_marker(200);
+    if (!last_marker_error) fail("marker formed without the pending error");
+    $display("tb_gb_collector: %s: marker error flag %0d", test_name, last_marker_error);
+    end_scan();
+    emitted_sum = 0;
+  endtask
+
   // A stop in the aggregate phase owes no marker
   task automatic aggregate_stop();
     test_name = "aggregate_stop";
@@ -453,13 +497,15 @@ module tb_gb_collector;
   initial begin
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed);
-    rst_n        = 1'b0;
-    ctrl         = '0;
-    applied      = '0;
-    dropped      = '0;
-    error_seen   = 1'b0;
-    checking     = 1'b0;
-    flush_queues = 1'b0;
+    rst_n         = 1'b0;
+    ctrl          = '0;
+    applied       = '0;
+    dropped       = '0;
+    error_seen    = 1'b0;
+    error_pending = 1'b0;
+    hold_done     = 1'b0;
+    checking      = 1'b0;
+    flush_queues  = 1'b0;
     foreach (engine_done[c]) engine_done[c] = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -477,6 +523,9 @@ module tb_gb_collector;
     abort_scan("abort_running", 150, 1'b0);
     aggregate_stop();
     normal_scan("after_abort", 20, 50, 60, 1'b1, 1'b0);
+    for (int unsigned offset = 0; offset <= 2 * ReportCycles; offset++) begin
+      late_error(offset);
+    end
 
     repeat (10) @(posedge clk);
     if (failures == 0) begin

@@ -107,6 +107,7 @@ module tb_gb_control;
   logic [AxiAddrW-1:0] err_addr;
   logic [LiteDataW-1:0] err_count;
   logic error_seen;
+  logic error_pending;
   logic counter_clear;
   logic counter_clear_emitted;
   logic busy;
@@ -186,6 +187,7 @@ module tb_gb_control;
       .err_addr                (err_addr),
       .err_count               (err_count),
       .error_seen              (error_seen),
+      .error_pending           (error_pending),
       .ctrl                    (ctrl),
       .ctrl_next               (ctrl_next),
       .counter_clear           (counter_clear),
@@ -512,7 +514,7 @@ module tb_gb_control;
     chan_idle[2] = 1'b1;
     router_empty = 1'b0;
     hold_state(StDrain, "router busy");
-    router_empty = 1'b1;
+    router_empty   = 1'b1;
     collector_idle = 1'b0;
     hold_state(StDrain, "collector busy");
     collector_idle = 1'b1;
@@ -638,6 +640,49 @@ module tb_gb_control;
     wait_state(StIdle, "final abort");
   endtask
 
+  // Scan read errors of two channels, one cycle apart. Each is pending from
+  // the cycle it leaves its channel until the capture holds it, with no cycle
+  // in which it is neither pending nor captured.
+  task automatic test_report_capture();
+    localparam int unsigned CaptureCycles = 3;
+    int unsigned first;
+    int unsigned second;
+    int unsigned pending_cycles;
+    section = "report capture";
+    first   = 1;
+    second  = Channels - 1;
+    start_job("start before the scan reports");
+    write(RegControl, CmdFinish);
+    wait_state(StScan, "scan for the reports");
+    tick(3);
+    if (error_pending || error_seen) fail("error pending or seen before any report");
+
+    chan_err[first] = '{valid: 1'b1, extra: 2'd0, code: ErrReadSlv, addr: 34'h1_0000_0480};
+    #1;
+    if (!error_pending) fail("no error pending in the cycle of the report");
+    tick();
+    chan_err[first]  = '0;
+    chan_err[second] = '{valid: 1'b1, extra: 2'd0, code: ErrReadDec, addr: 34'h1_0000_0900};
+    pending_cycles   = 0;
+    for (int unsigned i = 1; i <= 8; i++) begin
+      #1;
+      if (!error_pending && !error_seen)
+        fail($sformatf("report neither pending nor seen, cycle %0d", i));
+      if (error_pending) pending_cycles++;
+      if (i == CaptureCycles + 1 && !error_seen) fail("first report not captured");
+      tick();
+      chan_err[second] = '0;
+    end
+    check_eq("cycles with a report pending", pending_cycles, CaptureCycles + 1);
+    wait_state(StError, "error stop from the scan");
+    check_eq("ERR_INFO channel", err_channel, first);
+    check_eq("ERR_INFO code", err_code, ErrReadSlv);
+    check_eq("ERR_INFO phase", err_phase, PhaseProbe);
+    check_eq("ERR_COUNT", err_count, 1);
+    check_eq("error_seen after the stop", error_seen, 1);
+    write(RegIntStatus, '1);
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -670,6 +715,7 @@ module tb_gb_control;
     test_refusals();
     test_finish_boundary();
     test_stops();
+    test_report_capture();
 
     $display("PASS tb_gb_control");
     $finish;
