@@ -93,23 +93,37 @@ elab-gb:
 	done
 
 # TESTS
-# The longest tests start first: by the CPU times recorded in $(BUILD)/test
-# when there is one for every selected test, else those matching TEST_FIRST,
-# in that order. The tests of one configuration share a compile cache in SIM_CACHE,
-# whose folder names change with every source file.
+# Each line of the list runs once, in the simulator or in the coverage build
+# (dv/coverage.mk), as dv/regress.py decides from its fields. A run in the
+# coverage build is a test like any other and leaves its coverage data for
+# make coverage. The pool starts the longest work first, by the CPU times
+# recorded in $(BUILD)/test, else the tests matching TEST_FIRST in that order.
+# The tests of one configuration share a compile cache in SIM_CACHE and one
+# coverage build in COV_BUILDS, whose folder names change with every source
+# file, so a rerun on unchanged sources compiles nothing.
 TEST_FIRST ?= perf_ input_pressure build_stop_offsets gb_stress stress_random bloom_anti_flood error_random stop_offsets probe_err_count abort_sweep \
   bloom_stale abort_ready_low hot_key reset_phases
 # The tests matching TEST_LONG run with SIM_TEMPLATE_LONG.
 TEST_LONG ?= ^perf_
+# Throughput tests keep their stated sizes and run in the simulator
+TEST_THROUGHPUT ?= ^perf_
 SIM_CACHE ?= $(BUILD)/sim-cache
+# SIM=poppy or SIM=verilator runs every selected test in that one simulator
+SIM ?=
+# TEST_WITH=formal adds every proof of make formal to the pool, one core each
+TEST_WITH ?=
+TEST_TASKS = $(if $(filter formal,$(TEST_WITH)),$(foreach run,$(FORMAL_RUNS), \
+  --task 'formal.$(run)=$(MAKE) --no-print-directory -f $(ROOT)/Makefile formal-$(run) BUILD=$(BUILD)'))
 REGRESS = python3 dv/regress.py --list dv/tests/regress.list --out $(BUILD)/test \
   --jobs $(JOBS) --template '$(SIM_TEMPLATE)' --first '$(TEST_FIRST)' --cache $(SIM_CACHE) \
-  --long '$(TEST_LONG)' --long-template '$(SIM_TEMPLATE_LONG)' \
-  --randinit-template '$(call SIM_RANDOM_INIT,{module},{seed})'
+  --long '$(TEST_LONG)' --long-template '$(SIM_TEMPLATE_LONG)' --throughput '$(TEST_THROUGHPUT)' \
+  --randinit-template '$(call SIM_RANDOM_INIT,{module},{seed})' \
+  --vbuild-template '$(COV_BUILD_TEMPLATE)' --vrun-template '$(COV_RUN_TEMPLATE)' --vbuilds $(COV_BUILDS) \
+  --vbuild-jobs $(COV_BUILD_JOBS) $(if $(SIM),--sim $(SIM))
 
 test:
 	@mkdir -p $(BUILD)/test
-	$(REGRESS)
+	$(REGRESS) $(TEST_TASKS)
 
 test-quick:
 	@mkdir -p $(BUILD)/test

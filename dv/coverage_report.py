@@ -3,15 +3,23 @@
 import argparse
 import collections
 import fnmatch
-import glob
 import os
 import re
 import sys
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from regress import parse_list  # noqa: E402
 
-RTL_FILE = re.compile(r"^rtl/(common/)?[^/]+\.sv$")
+def block_files(path):
+    """RTL files of a block's file list, as paths from the repository root."""
+    base = os.path.dirname(path)
+    files = set()
+    with open(path) as handle:
+        for raw in handle:
+            word = raw.split("#", 1)[0].strip()
+            if word and not word.startswith(("-", "+")):
+                files.add(os.path.normpath(os.path.join(base, word)))
+    if not files:
+        sys.exit(f"{path}: no files")
+    return files
 
 
 def read_points(path):
@@ -30,7 +38,8 @@ def read_points(path):
                     key, _, value = item.partition("\x02")
                     fields[key] = value
             fields["count"] = int(match.group(2))
-            fields["f"] = os.path.normpath(fields.get("f", ""))
+            name = fields.get("f", "")
+            fields["f"] = os.path.normpath(os.path.relpath(name) if os.path.isabs(name) else name)
             points.append(fields)
     return points
 
@@ -122,17 +131,17 @@ def source_line(name, number):
     return "(source not readable)"
 
 
-def plan_points(path):
-    """Names of the cover points in the first column of the plan's Cover points table."""
+def plan_points(path, section):
+    """Names of the cover points in the first column of the table in the plan's section."""
     with open(path) as handle:
         text = handle.read().split("\n")
     start = None
     for index in range(len(text) - 1):
-        if text[index].strip() == "Cover points" and re.match(r"^-{3,}\s*$", text[index + 1]):
+        if text[index].strip() == section and re.match(r"^[-=~]{3,}\s*$", text[index + 1]):
             start = index + 2
             break
     if start is None:
-        sys.exit(f"{path}: no Cover points section")
+        sys.exit(f"{path}: no {section} section")
     names = []
     row = cell = 0
     for index in range(start, len(text)):
@@ -147,7 +156,7 @@ def plan_points(path):
         if row > 1 and cell == 1:
             names.extend(re.findall(r"``([a-z0-9_]+)``", line))
     if not names:
-        sys.exit(f"{path}: no cover point names in the Cover points table")
+        sys.exit(f"{path}: no cover point names in the table of {section}")
     duplicates = sorted({name for name in names if names.count(name) > 1})
     if duplicates:
         sys.exit(f"{path}: cover points named twice: {' '.join(duplicates)}")
@@ -161,7 +170,7 @@ def source_labels(path):
 
 def plan_report(options, users):
     """Hits of every plan point; a point missing from the sources or the data, or never hit, fails."""
-    names = plan_points(options.plan)
+    names = plan_points(options.plan, options.section)
     labels = source_labels(options.points)
     source = os.path.normpath(options.points)
     counts = collections.defaultdict(int)
@@ -171,7 +180,7 @@ def plan_report(options, users):
             counts[label] += count
             present.add(label)
     failed = []
-    print(f"\nplan cover points ({len(names)} in {options.plan}, covered in {options.points})")
+    print(f"\nplan cover points ({len(names)} in {options.plan}, {options.section}, covered in {options.points})")
     for name in names:
         if name not in labels:
             status = "  NOT IN THE COVER MODULE"
@@ -197,6 +206,7 @@ def percent(hit, total):
 def report(options):
     points = read_points(options.data)
     waivers = read_waivers(options.waivers)
+    rtl = block_files(options.files)
 
     # SOURCE VIEW: a point is hit if any instance in any run hit it
     # A line counts once it lies in the span of a line or branch point, and it
@@ -212,7 +222,7 @@ def report(options):
             label = point.get("o") if kind == "user" else point.get("h")
             users[(name, int(point.get("l", 0)), label or "")] += point["count"]
             continue
-        if kind not in ("line", "branch") or not RTL_FILE.match(name):
+        if kind not in ("line", "branch") or name not in rtl:
             continue
         for number in span(point):
             lines[name][number] = max(lines[name][number], point["count"])
@@ -251,6 +261,7 @@ def report(options):
             size = sum(1 for number in missed if first <= number <= last)
             holes.append((size, name, first, last))
 
+    print(f"coverage of {options.block} ({options.files})")
     print(f"{'file':40} {'lines':>16} {'branches':>16}")
     for name, line_hit, line_total, branch_hit, branch_total in rows:
         print(f"{name:40} {line_hit:5}/{line_total:<5} {percent(line_hit, line_total):5.1f}%"
@@ -264,8 +275,7 @@ def report(options):
     print(f"{'TOTAL':40} {line_hit:5}/{line_total:<5} {line_percent:5.1f}%"
           f" {branch_hit:5}/{branch_total:<5} {branch_percent:5.1f}%")
     print(f"waived: {waived_lines} lines, {waived_branches} branches")
-    sources = sorted(glob.glob("rtl/*.sv") + glob.glob("rtl/common/*.sv"))
-    silent = [name for name in sources if name not in files]
+    silent = [name for name in sorted(rtl) if name not in files]
     print(f"without line or branch points: {' '.join(silent) if silent else 'none'}")
 
     plan_failed, plan_extra = plan_report(options, users)
@@ -288,10 +298,9 @@ def report(options):
         print(f"  {name}:{where} ({size} missed): {source_line(name, first)}")
 
     failed = False
+    print()
     for waiver in waivers:
-        if waiver["hits"] == 0:
-            print(f"FAIL stale waiver {waiver['where']}: {waiver['files']} matches no point")
-            failed = True
+        print(f"waiver {waiver['where']} {waiver['hits']}")
     if not rows:
         print("FAIL no RTL coverage points in the data")
         failed = True
@@ -310,19 +319,26 @@ def report(options):
         print(f"FAIL cover properties of {options.points} not in the plan: {' '.join(plan_extra)}")
         failed = True
     if not failed:
-        print(f"PASS coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%,"
-              f" {len(plan_points(options.plan))} plan cover points hit")
+        print(f"PASS coverage of {options.block}: lines {line_percent:.1f}%, branches {branch_percent:.1f}%,"
+              f" {len(plan_points(options.plan, options.section))} plan cover points hit")
     return 1 if failed else 0
 
 
-def tests(options):
-    for test in parse_list(options.list, ["default", "reduced"]):
-        if test["top"] != options.top or re.match(options.skip, test["name"]):
-            continue
-        known = "known" if test.get("known") else "-"
-        print(test["variant"], test["name"], test.get("pass", test["name"]), test.get("seed", "1"),
-              known, test.get("args", ""))
-    return 0
+def stale(options):
+    """A waiver that matches no point in any block's report is stale and fails."""
+    hits = collections.defaultdict(int)
+    for path in options.reports:
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) == 3 and words[0] == "waiver":
+                    hits[words[1]] += int(words[2])
+    failed = 0
+    for waiver in read_waivers(options.waivers):
+        if hits.get(waiver["where"], 0) == 0:
+            print(f"FAIL stale waiver {waiver['where']}: {waiver['files']} matches no point")
+            failed += 1
+    return 1 if failed or not options.reports else 0
 
 
 def main():
@@ -330,18 +346,20 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     summary = commands.add_parser("report", help="figures of the RTL from merged coverage data")
     summary.add_argument("data")
+    summary.add_argument("--block", required=True)
+    summary.add_argument("--files", required=True, help="file list of the block's RTL")
     summary.add_argument("--waivers", required=True)
     summary.add_argument("--goal", type=float, default=90.0)
-    summary.add_argument("--plan", required=True, help="document with the Cover points table")
+    summary.add_argument("--plan", required=True, help="document with the cover point tables")
+    summary.add_argument("--section", default="Cover points", help="section of the block's cover points")
     summary.add_argument("--points", required=True, help="source of the plan's cover properties")
     summary.add_argument("--worst", type=int, default=8)
     summary.add_argument("--holes", type=int, default=25)
-    listing = commands.add_parser("tests", help="runs of the top-level testbench: variant name seed known args")
-    listing.add_argument("list")
-    listing.add_argument("--top", default="tb_top")
-    listing.add_argument("--skip", default="perf_")
+    waivers = commands.add_parser("stale", help="waivers that match no point in any report")
+    waivers.add_argument("waivers")
+    waivers.add_argument("reports", nargs="*")
     options = parser.parse_args()
-    return report(options) if options.command == "report" else tests(options)
+    return report(options) if options.command == "report" else stale(options)
 
 
 if __name__ == "__main__":
