@@ -635,6 +635,91 @@ No point counts the probe engine's input skid entry full. The entry fills
 only while an absent record of an anti join waits for the output, but it is
 internal to the engine and the cover module watches the ports only.
 
+Group-by cover points
+---------------------
+
+The group-by's cover points are ``cover property`` statements in
+``dv/gb/avh_gb_tb_cover.sv``, bound into ``gb_tb_top`` and watching its ports
+in the same way as the join's. They follow the corner cases of the block's
+plan. A scan is taken as normal when its end marker has neither the aborted
+nor the error bit and counts at least one group. ``make coverage`` reports
+them with the group-by's figures and fails on the same conditions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 50 22
+
+   * - points
+     - observed
+     - test
+   * - ``sum_unsigned``, ``sum_signed``, ``min_unsigned``, ``min_signed``,
+       ``max_unsigned``, ``max_signed``
+     - a normal end marker of a job whose field A or B has the function and
+       sign
+     - ``gb_aggregates``, ``gb_random_*``
+   * - ``sum_extension``
+     - a record whose SUM extension byte of A or B is not zero
+     - ``gb_aggregates``
+   * - ``two_records_beat``, ``one_record_beat``
+     - a record beat with both halves kept, and one with record 0 alone
+     - ``gb_smoke``
+   * - ``sink_stall_scan``
+     - ``m_axis`` valid and not ready for 32 cycles in a row
+     - ``gb_abort_scan_stall``, ``gb_stress_*``
+   * - ``marker_aborted``, ``marker_error``, ``marker_rescan``
+     - an end marker with the aborted, error or rescan bit, the last after a
+       rescan command
+     - ``gb_abort_scan_stall``, ``gb_marker_error_*``, ``gb_rescan``
+   * - ``hot_key``
+     - a normal end marker with one group and at least 100,000 tuples applied
+     - ``gb_hot_key``
+   * - ``one_channel``
+     - a normal end marker of more than one group from a job whose reads all
+       went to one channel
+     - ``gb_one_channel``
+   * - ``long_chain``
+     - ``BUMP`` of a channel read at least 33 buckets above its overflow base
+     - ``gb_long_chain``
+   * - ``reads_open_max``
+     - 64 bucket reads outstanding on one channel
+     - ``gb_abort_scan_stall``
+   * - ``read_slverr_aggregate``, ``read_slverr_scan``, ``read_decerr``,
+       ``write_slverr``, ``write_decerr``, ``overflow_exhausted``,
+       ``chain_error``
+     - ``ERR_INFO`` read valid with the code (and for a read SLVERR, the
+       phase)
+     - ``gb_read_error``, ``gb_write_error``, ``gb_overflow_exhausted``,
+       ``gb_stress_*``
+   * - ``stream_mixed_keep``
+     - ``STREAM_ERRORS`` read above zero
+     - ``gb_registers``
+   * - ``abort_aggregate``, ``abort_scan``, ``abort_scan_stalled``
+     - abort written in the aggregate or scan state read last, the last with
+       the sink stalled and 64 reads outstanding
+     - ``gb_abort_aggregate``, ``gb_abort_scan_stall``
+   * - ``finish_pending``, ``rescan_after_error``, ``error_state``
+     - ``STATUS`` read with finish pending, a rescan written in the error
+       state, and the error state read
+     - ``gb_finish_boundary``, ``gb_read_error``
+   * - ``reset_aggregate``, ``reset_scan``
+     - reset asserted in the aggregate or scan state read last
+     - ``gb_reset_aggregate``, ``gb_reset_scan``
+   * - ``refused_log2_buckets``, ``refused_alignment``,
+       ``refused_overflow_limit``, ``refused_function``,
+       ``refused_command``, ``refused_locked``,
+       ``refused_marker_pending``, ``refused_no_table``
+     - ``CONFIG_ERR`` read with causes 1 to 8
+     - ``gb_refused_start``, ``gb_registers``
+   * - ``irq_scan_done``, ``irq_stop_done``, ``irq_error``,
+       ``irq_config``, ``irq_stream``
+     - ``INT_STATUS`` read with the bit set, enabled, while ``irq`` is high
+     - ``gb_smoke``, ``gb_abort_aggregate``, ``gb_read_error``,
+       ``gb_registers``
+
+The points watch the ports, so the cases of the design review (G1 to G4) and
+the group created in an overflow bucket with later tuples in flight have no
+point of their own. Their directed tests and the table checker cover them.
+
 Unit testbenches
 ----------------
 
@@ -784,7 +869,26 @@ reset that the join type is known. A top-level run of either build prints no
 ``make test`` runs the list on both builds. One test runs with the file list
 ``dv/tb/tb.f`` (paths relative to the list, so it is read with ``-F``), top
 ``tb_top``, ``+TEST=<name>`` and ``-DAVH_REDUCED`` for the reduced build.
-Verilator runs the same sources with ``--binary --timing --assert``.
+
+Each run goes to one simulator. Runs from random state, throughput runs,
+runs of the reduced build and lines marked ``sim=poppy`` go to the
+simulator, and every other run goes to a Verilator build of its
+configuration with ``--binary --timing --assert`` and line and branch
+coverage. A test that passes in Verilator has run with the same checks and
+assertions and counts for ``make coverage`` too. Verilator does not check the
+sequence operators ``or``, ``within`` and ``[->N]``, and it starts every
+register from a known value, so the runs from random state stay with the
+simulator. The two simulators draw different random sequences from the same
+seed, so a seed that reproduces a fault seen in one of them is kept in that
+one.
+
+``make coverage`` merges the data of the passing Verilator runs of each block
+(the join's runs and the group-by's, unit benches included) and reports the
+block's own file list (``rtl/avh.f`` or ``rtl/avh_gb.f``), so a shared module
+is reported in both blocks from each block's runs alone. Each block must reach
+90% of its lines and branches after the exclusions in
+``dv/coverage_waivers.txt``, and every point of its cover point table must be
+hit.
 
 Reading of the specification
 ----------------------------

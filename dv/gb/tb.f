@@ -10,3 +10,4 @@
 avh_gb_tb_pkg.sv
 avh_gb_tests_pkg.sv
 gb_tb_top.sv
+avh_gb_tb_cover.sv
