@@ -40,6 +40,17 @@ FORMAL_RUNS += \
   drain.probe_engine.prove \
   drain.probe_engine.cover
 
+# Group-by: the aggregation engine, control and the join's router at the
+# group-by's configuration
+FORMAL_RUNS += \
+  gb.agg.prove \
+  gb.agg.cover \
+  gb.agg.bound \
+  gb.agg.bound4 \
+  gb.control.prove \
+  gb.control.cover \
+  gb.router.prove
+
 # Deliberate test bugs in copies of the engines, one idle term removed each
 # (outside CI)
 .PHONY: formal-idle-bugs
