@@ -8,7 +8,7 @@ bound4 timed
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 30
+cover: depth 24
 bound: mode prove
 bound: depth 3
 bound4: mode prove
