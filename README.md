@@ -64,10 +64,10 @@ size (2.3 million cells) is synthesized and timed only.
 
 | command | what it runs |
 |---|---|
-| `make test` | unit and top-level tests of the join's two builds and of the group-by, including the throughput runs (the test command of CI) |
+| `make test` | unit and top-level tests of the join's two builds and of the group-by, including the throughput runs, in the simulator and in the coverage builds (the test command of CI) |
 | `make lint` | Verilator `-Wall` and slang on the join's two builds and on the group-by |
 | `make elab` | synthesis read of the join's two builds and of the group-by: no latch, loop, undriven or multiply driven net |
-| `make coverage` | line and branch coverage with Verilator over the functional tests |
+| `make coverage` | line and branch coverage of each block from the runs of `make test` in Verilator, running any that is missing |
 | `make formal` | SymbiYosys proofs at two channels and four entries |
 | `make formal-slow` | the probe read and freeing bounds at a memory latency of 4 (outside CI) |
 | `make formal-idle-bugs` | the engine idle proofs on copies of the engines with one idle term removed each (outside CI) |
@@ -78,8 +78,9 @@ size (2.3 million cells) is synthesized and timed only.
 | `make pnr` | release flow at the layout size: synthesis, place and route at the slow and fast corners, sign-off checks, equivalence of the synthesized and routed netlists with the RTL, and `make gatesim` (outside CI) |
 | `make gatesim` | the synthesized layout-size netlist runs `smoke`, and the reset bench from unknown state (outside CI) |
 
-`.ci/run` runs lint, elab, test, coverage, formal and mutants, and prints the
-wall time of each. Tool-specific commands are kept in `tools/`, whose README
+`.ci/run` runs lint, elab, test with the formal proofs in the same pool,
+coverage and mutants, and prints the wall time and CPU time of each step and
+the total CPU time. Tool-specific commands are kept in `tools/`, whose README
 says which tool runs each step.
 
 ## Measured results
@@ -100,18 +101,43 @@ and a missed target fails its test.
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
 | probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.928 |
 
-`make test` runs 190 test runs, 128 over the join's two builds and 62 of
-the group-by, as many at once as there
-are cores, the longest first. Each test simulates on one thread. The
-functional tests run without the simulator's helper build threads and the
-throughput tests with one, and the tests of one configuration (top, defines
-and parameters) share one compile cache in `build/sim-cache`. A cache folder
-is named after a hash of the configuration and of every source file it can
-read, so an edited file always compiles afresh, and the folders of older
-sources are removed at the start of the run. Each test line gives its wall
-and CPU time, and the CPU times of a full run in `build/test/cpu-times.txt`
-order the next one (`TEST_FIRST` orders a first run). About two thirds of a
-top-level test's simulation time goes to the RTL's concurrent assertions.
+`make test` runs every line of `dv/tests/regress.list` once, in one of two
+simulators, with assertions on and the same `PASS` check in both:
+
+| runs | simulator |
+|---|---|
+| throughput tests (`perf_*`), which keep their stated sizes | the simulator (see `tools/`) |
+| runs from random initial state (`randinit=`) | the simulator |
+| functional tests of the join's reduced build | the simulator |
+| `tb_bloom`, `tb_top_bloom`, `tb_gate_xstart`, `gb_abort_scan_stall`, `gb_stress_5`, `gb_stress_new_bucket` (`sim=poppy` in the list) | the simulator |
+| every other test: the join's default build, the group-by's top-level tests and the unit testbenches | Verilator with line and branch coverage |
+
+A run in Verilator counts both as a test and for `make coverage`, so no test
+runs twice. The default build holds every module of the reduced one, so the
+assertions of every join unit also run in the simulator through the reduced
+build, and those of the Bloom filter and the predicate through the runs from
+random state, the throughput runs and the unit benches kept there. The
+group-by's assertions run in the simulator through its runs from random
+state, its throughput runs and its stress and scan-abort runs. The last two
+stress runs reproduce faults found with the simulator's own random
+sequences, so they stay with it. `make test-quick ONLY=<pattern>` runs the
+matching tests the same way, and `SIM=poppy` or `SIM=verilator` puts every
+selected test in one simulator.
+
+One pool of `JOBS` cores (all by default) runs the Verilator builds, the
+tests and, with `TEST_WITH=formal`, every proof of `make formal`. A build
+goes before its runs, and the rest starts longest first by the CPU times of
+the last run in `build/test/cpu-times.txt` (`TEST_FIRST` orders a first run).
+Each simulator test runs on one thread. The tests of one configuration (top,
+defines and parameters) share one compile cache in `build/sim-cache` and one
+Verilator build in `build/cov-build`. A cache or build folder is named after
+a hash of the configuration and of every source file it can read, so an
+edited file always compiles afresh, unchanged sources are not compiled again,
+and older folders are removed at the start of the run. The Verilator builds
+share their runtime objects through ccache. Each line gives the wall and CPU
+time of its task, and the run ends with the CPU time by kind (simulator,
+Verilator builds, Verilator runs, proofs). About two thirds of a top-level
+test's simulation time goes to the RTL's concurrent assertions.
 
 The last `.ci/run` on a clean clone, with both blocks, ran on this 8-core
 machine beside two other simulation jobs. `make test` passed 190 runs in
