@@ -167,7 +167,12 @@ table.
        aligned, written to memory before the job. In the build it is a full
        home bucket, so the insert of its key spills, and the pointers are one
        bucket below the base, the limit itself and 32 bytes into the last
-       bucket. In the probe it ends the three-hop chain of a hot key in an
+       bucket, the last also with a region of one bucket that an earlier
+       spill has taken. No other bucket of that channel fills, so the
+       refused spill must leave ``BUMP[c]`` as the other spills set it, the
+       home bucket as written and ``DROPPED`` above zero, and the chain error
+       must win over the exhausted region. In the probe it ends the
+       three-hop chain of a hot key in an
        inner, a semi and an anti join, and the pointers are an unused home
        bucket of the channel's own table, 1 to 4,096 buckets past the limit
        and an unused bucket plus an offset other than 32. Each job must stop

@@ -169,33 +169,58 @@ class avh_test_chain_region extends avh_test_base;
 
   // BUILD CASE
   // A full home bucket with the job's epoch and a bad next pointer, planted before the build: the insert
-  // of its key must spill, and the spill meets the pointer.
-  task build_case(pointer_e kind);
+  // of its key must spill, and the spill is refused. Other keys of the channel never fill a bucket, so
+  // BUMP tells whether the refused spill took an overflow bucket. With exhausted set the region holds one
+  // bucket, which a spill of the first batch takes, and the chain error must still win.
+  task build_case(pointer_e kind, bit exhausted = 0);
     avh_tb_job       job;
     bit [63:0]       keys[$];
     bit [63:0]       others[$];
+    bit [63:0]       spill_keys[$];
     tb_tuple_t       tuples[$];
     tb_tuple_t       filler[$];
     tb_addr_t        skip[$];
+    int unsigned     in_bucket[tb_addr_t];
     bit [63:0]       target;
     int unsigned     channel;
+    int unsigned     index;
     tb_addr_t        home;
     tb_addr_t        bad;
+    tb_addr_t        bump;
+    bit [511:0]      planted;
     longint unsigned accepted;
+    longint unsigned dropped;
+    int unsigned     waited;
     string           where;
 
-    job = small_job(TbJoinInner, 5);
+    job = small_job(TbJoinInner, 5, exhausted ? 1 : 512);
+    env.job = job;
     env.unique_keys(121, keys);
     target = keys[0];
     channel = tb_channel_of(target, env.channels);
     home = job.home_addr(target, env.channels);
-    other_keys(keys[1:$], job, home, others);
+    in_bucket[home] = TbSlots;
+    if (exhausted) begin
+      index = (tb_index_of(target, job.log2_buckets) + 1) % (1 << job.log2_buckets);
+      for (int i = 0; i <= TbSlots; i++) spill_keys.push_back(env.key_in_bucket(channel, index));
+      in_bucket[job.table_base[channel] + tb_addr_t'(index) * Bucket] = TbSlots;
+    end
+    for (int i = 1; i < keys.size(); i++) begin
+      tb_addr_t addr;
+      addr = job.home_addr(keys[i], env.channels);
+      if (tb_channel_of(keys[i], env.channels) == channel) begin
+        if (in_bucket.exists(addr) && in_bucket[addr] >= TbSlots) continue;
+        in_bucket[addr] = in_bucket.exists(addr) ? in_bucket[addr] + 1 : 1;
+      end
+      others.push_back(keys[i]);
+    end
     bad = bad_pointer(kind, job, channel, 1);
-    where = $sformatf("build, pointer %s", pointer_name(kind));
+    where = $sformatf("build, pointer %s%s", pointer_name(kind), exhausted ? ", region exhausted" : "");
 
     env.zero_tables(job);
     for (int j = 0; j < TbSlots; j++) filler.push_back('{payload: tb_rand64(), key: tb_rand64()});
-    env.mem.write_line(home, tb_bucket_make(job.epoch, TbSlots, 1'b1, bad, filler), '1);
+    planted = tb_bucket_make(job.epoch, TbSlots, 1'b1, bad, filler);
+    env.mem.write_line(home, planted, '1);
     tb_info($sformatf("%s: channel %0d home %h (count 3, epoch %h) -> %h", where, channel, home, job.epoch, bad));
 
     arm(channel, bad);
@@ -204,7 +229,14 @@ class avh_test_chain_region extends avh_test_base;
 
     // The target goes in the middle batch, which may lose it from its marker
     build_tuples(others[0:39], tuples);
+    foreach (spill_keys[i]) tuples.push_back(env.build_tuple(spill_keys[i], 900 + i));
     env.send_build(tuples);
+    waited = 0;
+    while (exhausted && env.scoreboard.markers_taken == 0 && waited < StopWait) begin
+      env.cycles(1);
+      waited++;
+    end
+    if (env.scoreboard.markers_taken == 0 && exhausted) tb_error($sformatf("%s: no marker of the first batch", where));
     build_tuples(others[40:59], tuples, 40);
     tuples.insert($urandom_range(tuples.size(), 0), env.build_tuple(target, 999));
     env.send_build(tuples);
@@ -212,13 +244,22 @@ class avh_test_chain_region extends avh_test_base;
     build_tuples(others[60:$], tuples, 60);
     env.send_build(tuples);
 
+    // Refused spill: the insert dropped, no bucket taken, the home bucket as planted
     wait_chain_stop(TbPhaseBuild, channel, bad);
     skip.push_back(home);
     env.check_build_stop(accepted, skip);
+    bump = exhausted ? job.ovf_limit[channel] : job.ovf_base[channel];
+    if (env.bump[channel] != bump)
+      tb_error($sformatf("%s: BUMP[%0d] = %h after the refused spill, expected %h", where, channel,
+                         env.bump[channel], bump));
+    if (env.mem.read_line(home) != planted)
+      tb_error($sformatf("%s: home bucket %h changed by a refused spill: %h", where, home,
+                         env.mem.read_line(home)));
+    env.read_counter(TbCntDropped, dropped);
+    if (dropped == 0) tb_error($sformatf("%s: DROPPED 0, the refused insert must count", where));
     env.resume_after_stop();
     check_stopped_counters(where, TbPhaseBuild);
     armed = 0;
-    if (bad_reads == 0) tb_info($sformatf("%s: no read of %h", where, bad));
   endtask
 
   // PROBE CASE
@@ -326,6 +367,7 @@ class avh_test_chain_region extends avh_test_base;
     kinds = '{PointerBelow, PointerPast, PointerMisaligned};
     joins = '{TbJoinInner, TbJoinSemi, TbJoinAnti};
     foreach (kinds[k]) build_case(kinds[k]);
+    build_case(PointerMisaligned, 1);
     foreach (kinds[k]) probe_case(kinds[k], joins[k]);
 
     // A clean job afterwards
