@@ -55,10 +55,12 @@ coverage:
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-merge || status=1; \
 	echo "coverage wall time $$(( $$(date +%s) - start )) s (runs $$(( ran - start )) s)"; exit $$status
 
-# The runs of make test are kept, so after a full make test this only merges
+# The runs of make test are kept, so after a full make test this only merges.
+# ONLY (a name pattern) limits the runs, and COV_BLOCKS=group_by then limits
+# the merge to the block they count for.
 coverage-run:
 	@mkdir -p $(BUILD)/test
-	$(REGRESS) --select-sim verilator --missing --manifest $(COV_DIR)/runs.txt
+	$(REGRESS) --select-sim verilator --missing --manifest $(COV_DIR)/runs.txt $(if $(ONLY),--only '$(ONLY)')
 
 # MERGE AND REPORT
 # Only passing runs count, each for its own block. A shared module is
