@@ -27,16 +27,7 @@ cp "$root/$file" "$work/gold/$top.sv"
 cp "$root/$file" "$work/gate/$top.sv"
 
 # MUTATE
-python3 - "$work/gate/$top.sv" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-text = lines[number - 1]
-if text.strip() != old:
-    sys.exit(f"{path}:{number} no longer reads: {old}")
-lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
-open(path, "w").write("\n".join(lines))
-PY
+python3 "$here/mutate.py" "$work/gate/$top.sv" "$line" "$old" "$new"
 
 # Bits of one net are proved together. One partition per bit gives about
 # 7,500 partitions at the default configuration, far too many to run.

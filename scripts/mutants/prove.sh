@@ -24,16 +24,7 @@ cp "$root/$file" "$work/mutant/"
 sed -i "s#^\.\./\.\./\.\./#$root/#" "$work/$id.sby"
 
 # MUTATE
-python3 - "$work/mutant/$(basename "$file")" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-text = lines[number - 1]
-if text.strip() != old:
-    sys.exit(f"{path}:{number} no longer reads: {old}")
-lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
-open(path, "w").write("\n".join(lines))
-PY
+python3 "$here/mutate.py" "$work/mutant/$(basename "$file")" "$line" "$old" "$new"
 
 tasks=$(awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $1}' "$work/$id.sby")
 [ -n "$tasks" ] || { echo "$id: no tasks in $id.sby"; exit 1; }

@@ -3,7 +3,8 @@
 # Applies one mutant of mutants.tsv to a copy of the repository in
 # OUTDIR/MUTANT_ID, builds it and runs the test there. A test that fails kills
 # the mutant. A build error or a wall-clock time-out (MUTANT_TIMEOUT seconds)
-# is no kill.
+# is no kill. A row whose old text is no longer found exactly once in its file
+# does not run.
 set -euo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -31,16 +32,10 @@ mkdir -p "$copy"
 tar -C "$root" --exclude='./build' --exclude='./build-*' --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
 # MUTATE
-python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-text = lines[number - 1]
-if text.strip() != old:
-    sys.exit(f"{path}:{number} no longer reads: {old}")
-lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
-open(path, "w").write("\n".join(lines))
-PY
+if ! python3 "$here/mutate.py" "$copy/$file" "$line" "$old" "$new"; then
+  echo "$id no-line"
+  exit 0
+fi
 
 cd "$copy"
 if ! bash -c "$build" >build.log 2>&1; then

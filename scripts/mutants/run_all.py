@@ -84,6 +84,9 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         for row, outcome, text, elapsed in pool.map(lambda row: run_row(row, options), sorted(rows, key=rank)):
             print(f"{row['id']} {row['unit']:<13} {outcome:<11} {row['file']}:{row['line']} ({elapsed:.0f} s)")
+            moved = re.search(r"relocated from line \d+ to (\d+)", text)
+            if moved:
+                print(f"  relocated to line {moved.group(1)}, the table is out of date")
             if outcome == "killed":
                 continue
             if outcome == "survived" and row.get("waiver"):
