@@ -269,6 +269,10 @@ spills to the next overflow bucket (an AXI write of the full image to the bump
 pointer) and the home image becomes the new tuple alone with ``next`` set to
 the spill. After its list empties, or after a bounded number of inserts, the
 image is written back to the bucket RAM and to memory with the entry's AWID.
+As the image is loaded, its ``next`` is compared with the registered overflow
+bounds and the result is kept in a flop. A spill from an image whose ``next``
+fails the check is refused and raises the chain error, so that a corrupt
+pointer is never copied down the chain. The first spill clears the flop.
 
 An entry is queued for apply when its image is valid, its list is not empty
 and it is neither queued nor being applied. This is a rule on state, checked

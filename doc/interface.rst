@@ -303,10 +303,15 @@ below ``OVF_LIMIT[c]``. Any other ``next`` of a bucket with the job's epoch
 and ``next_valid`` set raises the chain error with that address, as read from
 the header, and no read is issued to it. A probe that has already taken ``N``
 hops reports the chain longer than the region instead. Either way the refused
-read is not counted in ``BUCKET_READS`` or ``CHAIN_HOPS``. The build engine
-never reads a bucket through ``next``. It copies a full home bucket's ``next``
-fields into the overflow bucket unchecked, and the probe checks them when it
-gets there.
+read is not counted in ``BUCKET_READS`` or ``CHAIN_HOPS``.
+
+The build engine never reads a bucket through ``next``, but a spill would copy
+the home bucket's ``next`` into the overflow bucket. A spill from a home bucket
+with ``next_valid`` set and a ``next`` that breaks the rule above is refused
+instead: the insert is dropped
+and counted in ``DROPPED``, no overflow bucket is taken, and the chain error
+is raised with that ``next`` address. When the region is also exhausted, the
+chain error is reported rather than the overflow error.
 
 Joins
 -----
@@ -762,7 +767,8 @@ Errors
      - chain longer than the overflow region
      - address of the home bucket
    * - 6
-     - ``next`` outside the overflow region or not a multiple of 64
+     - ``next`` outside the overflow region or not a multiple of 64, met by a
+       probe or a spill
      - that ``next`` address
 
 The first error of a job is captured in ``ERR_INFO`` and ``ERR_ADDR`` with its

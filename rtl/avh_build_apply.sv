@@ -34,6 +34,8 @@ module avh_build_apply
     output logic                         inserted,
     output logic                         dropped,
     output logic                         overflow,
+    output logic                         chain_bad,    // spill refused by the next address
+    output logic          [AxiAddrW-1:0] chain_addr,
     output logic                         finish,
     output logic          [    TagW-1:0] finish_tag,
     output logic          [AxiAddrW-1:0] bump
@@ -77,6 +79,7 @@ module avh_build_apply
   avh_slot_t                   tuple;
   logic                        full;
   logic                        exhausted;
+  logic                        next_bad_q;  // next address outside the region
   logic                        blocked;
   logic                        drop_poison;
   logic                        drop_overflow;
@@ -123,9 +126,9 @@ module avh_build_apply
 
   assign blocked       = tuple_valid_q && !poison_q && full;
   assign drop_poison   = tuple_valid_q && poison_q;
-  assign drop_overflow = blocked && exhausted;
-  assign spill         = blocked && !exhausted && wr_ready;
-  assign stall         = blocked && !exhausted && !wr_ready;
+  assign drop_overflow = blocked && (exhausted || next_bad_q);
+  assign spill         = blocked && !exhausted && !next_bad_q && wr_ready;
+  assign stall         = blocked && !exhausted && !next_bad_q && !wr_ready;
   assign insert        = tuple_valid_q && !poison_q && (!full || spill);
 
   always_comb begin
@@ -173,7 +176,8 @@ module avh_build_apply
 
   assign inserted   = insert;
   assign dropped    = drop_poison || drop_overflow;
-  assign overflow   = drop_overflow;
+  assign overflow   = drop_overflow && !next_bad_q;
+  assign chain_bad  = drop_overflow && next_bad_q;
   assign finish     = insert || drop_poison || drop_overflow;
   assign finish_tag = pop_tag;
 
@@ -234,6 +238,33 @@ module avh_build_apply
       if (stall) begin
         hold_tuple_q <= tuple;
       end
+    end
+  end
+
+  // NEXT ADDRESS CHECK
+  // A spill copies the home's next address into the overflow bucket, so a
+  // next address outside the overflow region or off a bucket refuses it. The
+  // check is made on the RAM output as the image is loaded, against registered
+  // bounds, and a spill clears it, as the home then points at the bump pointer.
+  function automatic logic [AxiAddrW:0] header_next(input avh_bucket_t image);
+    return {image.hdr.next_valid, image.hdr.next};
+  endfunction
+
+  logic                ram_next_valid;
+  logic [AxiAddrW-1:0] ram_next;
+
+  assign {ram_next_valid, ram_next} = header_next(avh_bucket_t'(ram_rdata));
+  assign chain_addr = image_q.hdr.next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_bad_q <= 1'b0;
+    end else if (state_q == ApFetch) begin
+      next_bad_q <= ram_next_valid && ((ram_next[BucketAddrLsb-1:0] != '0) ||
+          (ram_next[AxiAddrW-1:BucketAddrLsb] < chan_cfg.ovf_base[AxiAddrW-1:BucketAddrLsb]) ||
+          (ram_next[AxiAddrW-1:BucketAddrLsb] >= chan_cfg.ovf_limit[AxiAddrW-1:BucketAddrLsb]));
+    end else if (spill) begin
+      next_bad_q <= 1'b0;
     end
   end
 
@@ -353,6 +384,10 @@ module avh_build_apply
   assert property (@(posedge clk) disable iff (!rst_n) granted |-> $onehot(grant));
   a_no_phase_start_busy :
   assert property (@(posedge clk) disable iff (!rst_n) phase_start |-> state_q == ApIdle);
+  a_spill_next_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spill && image_q.hdr.next_valid |-> (image_q.hdr.next[BucketAddrLsb-1:0] == '0) &&
+      (image_q.hdr.next >= chan_cfg.ovf_base) && (image_q.hdr.next < chan_cfg.ovf_limit));
   a_spill_in_bounds :
   assert property (@(posedge clk) disable iff (!rst_n)
     spill |-> bump_q + AxiAddrW'(BucketBytes) <= chan_cfg.ovf_limit);

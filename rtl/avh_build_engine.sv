@@ -109,6 +109,8 @@ module avh_build_engine
   logic apply_inserted;
   logic apply_dropped;
   logic apply_overflow;
+  logic apply_chain;
+  logic [AxiAddrW-1:0] apply_chain_addr;
   logic apply_finish;
   logic [TagW-1:0] apply_finish_tag;
   logic batch_owed;
@@ -462,6 +464,8 @@ module avh_build_engine
       .inserted   (apply_inserted),
       .dropped    (apply_dropped),
       .overflow   (apply_overflow),
+      .chain_bad  (apply_chain),
+      .chain_addr (apply_chain_addr),
       .finish     (apply_finish),
       .finish_tag (apply_finish_tag),
       .bump       (bump)
@@ -538,6 +542,8 @@ module avh_build_engine
   avh_err_e                      rd_err_code_q;
   logic          [   IndexW-1:0] rd_err_index_q;
   logic                          ovf_err_q;
+  logic                          chn_err_q;  // the apply error is a refused spill
+  logic          [ AxiAddrW-1:0] chn_err_addr_q;
   logic                          rd_err_d_q;
   avh_err_e                      rd_err_code_d_q;
   avh_addr_low_t                 rd_err_addr_d_q;
@@ -546,6 +552,8 @@ module avh_build_engine
   avh_err_e                      wr_err_code_d_q;
   logic          [ AxiAddrW-1:0] wr_err_addr_d_q;
   logic                          ovf_err_d_q;
+  logic                          chn_err_d_q;
+  logic          [ AxiAddrW-1:0] chn_err_addr_d_q;
   logic          [          1:0] err_count;
   avh_err_t                      err_q;
 
@@ -555,6 +563,10 @@ module avh_build_engine
       rd_err_code_q    <= ErrNone;
       rd_err_index_q   <= '0;
       ovf_err_q        <= 1'b0;
+      chn_err_q        <= 1'b0;
+      chn_err_addr_q   <= '0;
+      chn_err_d_q      <= 1'b0;
+      chn_err_addr_d_q <= '0;
       rd_err_d_q       <= 1'b0;
       rd_err_code_d_q  <= ErrNone;
       rd_err_addr_d_q  <= '0;
@@ -566,7 +578,7 @@ module avh_build_engine
     end else begin
       // One report per read, at its first failing beat
       rd_err_q  <= r_fire_q && r_error_q && !ent_rerr_q[r_entry_q];
-      ovf_err_q <= apply_overflow;
+      ovf_err_q <= apply_overflow || apply_chain;
       if (r_fire_q && r_error_q) begin
         rd_err_code_q  <= r_dec_q ? ErrReadDec : ErrReadSlv;
         rd_err_index_q <= ent_index_q[r_entry_q];
@@ -579,6 +591,10 @@ module avh_build_engine
       wr_err_code_d_q <= wr_err_code;
       wr_err_addr_d_q <= wr_err_addr;
       ovf_err_d_q <= ovf_err_q;
+      chn_err_q <= apply_chain;
+      chn_err_addr_q <= apply_chain_addr;
+      chn_err_d_q <= chn_err_q;
+      chn_err_addr_d_q <= chn_err_addr_q;
     end
   end
 
@@ -601,6 +617,10 @@ module avh_build_engine
       end else if (ovf_err_d_q) begin
         err_q.code <= ErrOverflow;
         err_q.addr <= chan_cfg_q.ovf_limit;
+        if (chn_err_d_q) begin
+          err_q.code <= ErrChain;
+          err_q.addr <= chn_err_addr_d_q;
+        end
       end else begin
         err_q.code <= ErrNone;
         err_q.addr <= '0;

@@ -476,16 +476,14 @@ module tb_build_engine;
 
   // Home buckets of the job's epoch, empty but with a next address below,
   // past or inside the overflow region off a bucket. The build never reads
-  // through next: no error, no read outside the table, and the spills carry the
-  // address to the end of the chain unchanged.
+  // through next, and the first spill, which would copy the address into an
+  // overflow bucket, is refused with a chain error carrying it.
   task automatic test_bad_next();
     for (int variant = 0; variant < 3; variant++) begin
       index_q_t            indices;
       avh_bucket_t         image;
       bucket_addr_t        bucket;
       logic [AxiAddrW-1:0] next;
-      int unsigned         chain;
-      int unsigned         tuples;
       memory_mode(0);
       start_build(EpochW'($urandom_range(16'hfffe, 1)), OvfBuckets);
       indices = board.pick_indices(1);
@@ -503,26 +501,19 @@ module tb_build_engine;
       image.hdr.next = next;
       mem.mem[bucket] = image;
       for (int b = 0; b < 4; b++) board.add_batch($urandom_range(6, 2), indices, 0);
-      finish_phase();
-      if (board.errors.size() != 0) fail($sformatf("error reported: %p", board.errors[0]));
-      check(0, int'(indices[0]));
-
-      // Walk the chain: every tuple sent, the last bucket still names the address
-      chain  = 0;
-      tuples = 0;
-      forever begin
-        image = mem.peek(bucket);
-        tuples += image.hdr.count;
-        chain++;
-        if (!image.hdr.next_valid) fail("bad next: the chain lost its next address");
-        if (image.hdr.next == next) break;
-        if (image.hdr.next < OvfBase || image.hdr.next >= bump || chain > OvfBuckets) begin
-          fail($sformatf("bad next: chain leads to %h", image.hdr.next));
+      wait_error();
+      repeat ($urandom_range(40)) @(negedge clk);
+      stop_phase();
+      foreach (board.errors[e]) begin
+        if (board.errors[e].code != ErrChain || board.errors[e].addr != next) begin
+          fail($sformatf("next %h: error reported as %p", next, board.errors[e]));
         end
-        bucket = image.hdr.next[AxiAddrW-1:BucketAddrLsb];
       end
-      if (tuples != board.sent.size()) begin
-        fail($sformatf("bad next: %0d tuples in the chain, %0d sent", tuples, board.sent.size()));
+      if (bump != chan_cfg.ovf_base) fail($sformatf("next %h: bump moved to %h", next, bump));
+      check(0, int'(indices[0]));
+      image = mem.peek(bucket);
+      if (image.hdr.count != SlotsPerBucket || !image.hdr.next_valid || image.hdr.next != next) begin
+        fail($sformatf("next %h: home left as %p", next, image.hdr));
       end
     end
   endtask
