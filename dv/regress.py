@@ -327,7 +327,7 @@ class BuildTask(Task):
             return True, 0, 0.0, [], stamp
         shutil.rmtree(self.folder, ignore_errors=True)
         os.makedirs(self.folder)
-        log_path = self.folder + ".log"
+        log_path = os.path.join(self.folder, "build.log")
         status, cpu = run_command(self.command, self.folder, log_path, self.timeout)
         passed = status == 0 and os.access(binary, os.X_OK)
         if passed:
