@@ -260,6 +260,10 @@ module avh_gb_tb_cover
   cover property (@(posedge clk) reset_fall && state_fresh && state_seen == StAggregate);
   reset_scan :
   cover property (@(posedge clk) reset_fall && state_fresh && state_seen == StScan);
+  reset_drain :
+  cover property (@(posedge clk) reset_fall && state_fresh && state_seen == StDrain);
+  reset_stopping :
+  cover property (@(posedge clk) reset_fall && state_fresh && state_seen == StStopping);
 
   // Refusals, each cause read from CONFIG_ERR
   refused_log2_buckets :
