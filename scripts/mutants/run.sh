@@ -44,8 +44,18 @@ if ! bash -c "$build" >build.log 2>&1; then
 fi
 status=0
 timeout "${MUTANT_TIMEOUT:-900}" "$@" >test.log 2>&1 || status=$?
+# A kill needs a test that ran and failed. A run that stops before any
+# test result, such as a refused option, is an error.
+if [ $status -ne 0 ] && [ $status -ne 124 ] && ! grep -q '^FAIL ' test.log; then
+  status=error
+elif grep -q '^FAIL .*status 12[67])' test.log; then
+  status=error
+elif grep -q '^FAIL .*status timeout' test.log; then
+  status=124
+fi
 case $status in
   0) echo "$id survived" ;;
   124) echo "$id timeout" ;;
+  error) echo "$id test-error" ;;
   *) echo "$id killed" ;;
 esac

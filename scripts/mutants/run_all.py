@@ -36,7 +36,7 @@ def run_row(row, options):
     tests = row["catching_test"].split(",")
     pattern = "^(" + "|".join(tests) + ")$"
     test = ["python3", "dv/regress.py", "--list", "dv/tests/regress.list", "--only", pattern,
-            "--builds", "default", "--jobs", "1", "--out", "build/mutant",
+            "--builds", "default", "--sim", "poppy", "--jobs", "1", "--out", "build/mutant",
             "--template", options.template]
     command = ["bash", os.path.join(HERE, "run.sh"), row["id"], options.out,
                "--build", build_command(tests, options), "--"] + test
