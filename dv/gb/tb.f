@@ -11,3 +11,6 @@ avh_gb_tb_pkg.sv
 avh_gb_tests_pkg.sv
 gb_tb_top.sv
 avh_gb_tb_cover.sv
+avh_gb_agg_checks.sv
+avh_gb_control_checks.sv
+avh_gb_router_checks.sv

@@ -16,3 +16,4 @@
 ../../../rtl/avh_gb_agg_engine.sv
 +incdir+.
 tb_gb_agg_engine.sv
+../../gb/avh_gb_agg_checks.sv

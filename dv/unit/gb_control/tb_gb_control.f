@@ -16,3 +16,4 @@
 ../../../rtl/avh_gb_control.sv
 ../control/lite_manager.sv
 tb_gb_control.sv
+../../gb/avh_gb_control_checks.sv
