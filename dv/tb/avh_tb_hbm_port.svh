@@ -30,6 +30,20 @@ class avh_tb_hbm_port;
     int          beats;
   } burst_t;
 
+  typedef struct {
+    tb_addr_t        addr;
+    longint unsigned cycle;
+    bit [1:0]        resp;
+  } read_sent_t;
+
+  // Cycles with no VALID raised and nothing outstanding
+  typedef struct {
+    longint          first;
+    longint          last;       // -1 while the port is still idle
+    longint unsigned ar_reads;   // ar_count during the run
+    longint unsigned ovf_reads;  // ar_ovf_count during the run
+  } idle_run_t;
+
   // Error response as first presented
   typedef struct {
     tb_addr_t        addr;
@@ -85,6 +99,11 @@ class avh_tb_hbm_port;
   bit                       regions_known;  // set with the job's regions, so each access is checked
   longint unsigned          write_errors_sent;
   error_sent_t              errors_sent[$];
+  bit                       log_reads;      // first beat of every read into reads_sent
+  read_sent_t               reads_sent[$];
+  bit                       log_idle;       // idle runs into idle_runs
+  idle_run_t                idle_runs[$];
+  bit                       idle_now;
   longint unsigned          aw_count;       // never cleared
   longint unsigned          rlast_count;    // never cleared
   longint unsigned          rlast_ovf_count;
@@ -125,6 +144,7 @@ class avh_tb_hbm_port;
     w_wait = 0;
     reads_now = 0;
     writes_now = 0;
+    idle_now = 0;
   endfunction
 
   function bit busy();
@@ -232,8 +252,26 @@ class avh_tb_hbm_port;
         tb_error($sformatf("%s: unknown VALID or READY", name()));
       sample(req, rsp);
       drive(req, rsp);
+      if (log_idle) note_idle(req);
     end
   endtask
+
+  // IDLE RUNS
+  function void note_idle(avh_pkg::avh_axi_req_t req);
+    bit        idle;
+    idle_run_t run;
+    idle = !busy() && !req.ar_valid && !req.aw_valid && !req.w_valid;
+    if (idle && !idle_now) begin
+      run.first = longint'(tb_cycle);
+      run.last = -1;
+      run.ar_reads = ar_count;
+      run.ovf_reads = ar_ovf_count;
+      idle_runs.push_back(run);
+    end else if (!idle && idle_now && idle_runs.size() != 0) begin
+      idle_runs[$].last = longint'(tb_cycle) - 1;
+    end
+    idle_now = idle;
+  endfunction
 
   function void sample(avh_pkg::avh_axi_req_t req, avh_pkg::avh_axi_rsp_t rsp);
     longint unsigned aw_started;
@@ -262,10 +300,10 @@ class avh_tb_hbm_port;
     writes_now = int'(((aw_started > w_started) ? aw_started : w_started) - b_done);
     if (reads_now > peak_reads) peak_reads = reads_now;
     if (writes_now > peak_writes) peak_writes = writes_now;
-    if (reads_now > TbMaxOutstanding)
-      tb_error($sformatf("%s: %0d reads outstanding, limit %0d", name(), reads_now, TbMaxOutstanding));
-    if (writes_now > TbMaxOutstanding)
-      tb_error($sformatf("%s: %0d writes outstanding, limit %0d", name(), writes_now, TbMaxOutstanding));
+    if (knobs.max_outstanding != 0 && reads_now > int'(knobs.max_outstanding))
+      tb_error($sformatf("%s: %0d reads outstanding, limit %0d", name(), reads_now, knobs.max_outstanding));
+    if (knobs.max_outstanding != 0 && writes_now > int'(knobs.max_outstanding))
+      tb_error($sformatf("%s: %0d writes outstanding, limit %0d", name(), writes_now, knobs.max_outstanding));
 
     // AR
     if (req.ar_valid && rsp.ar_ready) begin
@@ -423,6 +461,7 @@ class avh_tb_hbm_port;
 
   function void drive(avh_pkg::avh_axi_req_t req, avh_pkg::avh_axi_rsp_t rsp);
     avh_pkg::avh_axi_rsp_t next;
+    read_sent_t            sent;
     int                    pick;
     int                    count;
 
@@ -444,7 +483,11 @@ class avh_tb_hbm_port;
             if (rd_q[id].size() != 0 && rd_q[id][0].ready_at <= tb_cycle &&
                 (rd_q[id][0].beat != 0 || !held(rd_q[id][0].resp))) begin
               count++;
-              if ($urandom_range(count - 1, 0) == 0) pick = id;
+              if (knobs.in_order) begin
+                if (pick < 0 || rd_q[id][0].ready_at < rd_q[pick][0].ready_at) pick = id;
+              end else if ($urandom_range(count - 1, 0) == 0) begin
+                pick = id;
+              end
             end
           end
         end
@@ -456,6 +499,12 @@ class avh_tb_hbm_port;
           if (rd_q[pick][0].resp != TbRespOkay) begin
             read_errors_sent++;
             log_error(rd_q[pick][0].addr, 1'b0, rd_q[pick][0].resp);
+          end
+          if (log_reads) begin
+            sent.addr = rd_q[pick][0].addr;
+            sent.cycle = tb_cycle;
+            sent.resp = rd_q[pick][0].resp;
+            reads_sent.push_back(sent);
           end
         end
         next.r_valid = 1'b1;
@@ -475,7 +524,11 @@ class avh_tb_hbm_port;
         for (int id = 0; id < 64; id++) begin
           if (wr_q[id].size() != 0 && wr_q[id][0].ready_at <= tb_cycle) begin
             count++;
-            if ($urandom_range(count - 1, 0) == 0) pick = id;
+            if (knobs.in_order) begin
+              if (pick < 0 || wr_q[id][0].ready_at < wr_q[pick][0].ready_at) pick = id;
+            end else if ($urandom_range(count - 1, 0) == 0) begin
+              pick = id;
+            end
           end
         end
       end
