@@ -14,3 +14,4 @@ avh_gb_tb_cover.sv
 avh_gb_agg_checks.sv
 avh_gb_control_checks.sv
 avh_gb_router_checks.sv
+avh_gb_scan_checks.sv

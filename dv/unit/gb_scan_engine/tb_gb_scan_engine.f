@@ -12,3 +12,4 @@
 ../../tb/avh_tb_ctrl_if.sv
 ../../tb/avh_tb_pkg.sv
 tb_gb_scan_engine.sv
+../../gb/avh_gb_scan_checks.sv
