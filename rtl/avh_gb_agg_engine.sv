@@ -925,15 +925,27 @@ module avh_gb_agg_engine
     else $error("avh_gb_agg_engine: turn_limit must be from 1 to %0d", (1 << EventW) - 1);
   end
 
-  // No two valid entries hold one home bucket
-  logic duplicate_index;
+`ifndef SYNTHESIS
+  // No two valid entries hold one home bucket. Two entries that clash now but
+  // not a cycle earlier include one that has become valid or changed its index
+  // since, so only those are compared with the others.
+  logic [ Entries-1:0] valid_seen_q;
+  logic [GbIndexW-1:0] index_seen_q [Entries];
+  logic                duplicate_index;
+
+  always_ff @(posedge clk) begin
+    valid_seen_q <= ent_valid_q;
+    index_seen_q <= ent_index_q;
+  end
 
   always_comb begin
     duplicate_index = 1'b0;
     for (int i = 0; i < Entries; i++) begin
-      for (int j = i + 1; j < Entries; j++) begin
-        if (ent_valid_q[i] && ent_valid_q[j] && (ent_index_q[i] == ent_index_q[j])) begin
-          duplicate_index = 1'b1;
+      if (ent_valid_q[i] && !((valid_seen_q[i] === 1'b1) && (index_seen_q[i] === ent_index_q[i]))) begin
+        for (int j = 0; j < Entries; j++) begin
+          if (j != i && ent_valid_q[j] && (ent_index_q[j] == ent_index_q[i])) begin
+            duplicate_index = 1'b1;
+          end
         end
       end
     end
@@ -941,6 +953,7 @@ module avh_gb_agg_engine
 
   a_unique_index :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate_index);
+`endif
   a_hit_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) act_valid_q |-> $onehot0(act_hit_q));
   a_miss_flag :
@@ -976,35 +989,39 @@ module avh_gb_agg_engine
   assert property (@(posedge clk) disable iff (!rst_n)
     act_append && !act_miss_q |-> |(act_hit_q & ent_valid_q));
 
-  for (genvar e = 0; e < Entries; e++) begin : g_entry_check
-    a_valid_by_alloc :
-    assert property (@(posedge clk) disable iff (!rst_n) ent_valid_q[e] && !$past(
-        ent_valid_q[e]
-    ) |-> $past(
-        act_alloc && alloc_sel[e]
-    ));
-    a_freed_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        ent_valid_q[e]
-    ) && !ent_valid_q[e] |-> $past(
-        !wr_busy[e] && !pass_ne[e] && !next_ne[e] && !applying[e] && !ent_read_q[e]
-    ));
-    a_candidate_not_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) alloc_sel[e] |-> !ent_valid_q[e]);
-    a_lists_need_entry :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (pass_ne[e] || next_ne[e]) |-> ent_valid_q[e]);
-    a_writes_need_entry :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_busy[e] |-> ent_valid_q[e]);
-    a_open_only_home :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ent_valid_q[e] && ent_open_q[e] |-> ent_home_q[e]);
-    a_no_read_while_applied :
-    assert property (@(posedge clk) disable iff (!rst_n) applying[e] |-> !ent_read_q[e]);
-    a_reread_after_writes :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      reread_fire && reread_hot_q[e] |-> !wr_busy[e] && !ent_read_q[e] && !applying[e]);
+  // ENTRY CHECKS
+  // Each bit stands for one entry. The previous cycle is kept in flops, so one
+  // assertion checks every entry where one per entry sampled its own $past.
+`ifndef SYNTHESIS
+  logic [Entries-1:0] alloc_past_q;
+  logic [Entries-1:0] quiet_past_q;
+
+  always_ff @(posedge clk) begin
+    alloc_past_q <= act_alloc ? alloc_sel : '0;
+    quiet_past_q <= ~wr_busy & ~pass_ne & ~next_ne & ~applying & ~ent_read_q;
   end
+
+  a_valid_by_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ent_valid_q & ~valid_seen_q & ~alloc_past_q) == '0);
+  a_freed_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_seen_q & ~ent_valid_q & ~quiet_past_q) == '0);
+`endif
+  a_candidate_not_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_sel & ent_valid_q) == '0);
+  a_lists_need_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) ((pass_ne | next_ne) & ~ent_valid_q) == '0);
+  a_writes_need_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_busy & ~ent_valid_q) == '0);
+  a_open_only_home :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ent_valid_q & ent_open_q & ~ent_home_q) == '0);
+  a_no_read_while_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) (applying & ent_read_q) == '0);
+  a_reread_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reread_fire |-> (reread_hot_q & (wr_busy | ent_read_q | applying)) == '0);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
