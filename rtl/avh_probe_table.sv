@@ -457,20 +457,36 @@ module avh_probe_table
     return 1'b0;
   endfunction
 
-  function automatic logic open_duplicate(input logic [Entries-1:0] opens,
-                                          input logic [IndexW-1:0] tags[Entries]);
-    for (int unsigned i = 0; i < Entries; i++) begin
-      for (int unsigned j = i + 1; j < Entries; j++) begin
-        if (opens[i] && opens[j] && tags[i] == tags[j]) return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use
   /* verilator lint_off SYNCASYNCNET */
+`ifndef SYNTHESIS
+  // No two open entries share a tag. Two entries that clash now but not a
+  // cycle earlier include one that has opened or changed its tag since, so
+  // only those are compared with the others.
+  logic [Entries-1:0] open_seen_q;
+  logic [ IndexW-1:0] tag_seen_q [Entries];
+  logic               open_duplicate;
+
+  always_ff @(posedge clk) begin
+    open_seen_q <= open_q;
+    tag_seen_q  <= tag_q;
+  end
+
+  always_comb begin
+    open_duplicate = 1'b0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (open_q[i] && !((open_seen_q[i] === 1'b1) && (tag_seen_q[i] === tag_q[i]))) begin
+        for (int unsigned j = 0; j < Entries; j++) begin
+          if (j != i && open_q[j] && (tag_q[j] == tag_q[i])) open_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
   a_open_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) !open_duplicate(open_q, tag_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !open_duplicate);
+`endif
+
   a_alloc_not_open :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !open_match(
       open_q, tag_q, alloc_index
