@@ -44,7 +44,8 @@ def read_points(path):
     return points
 
 
-WAIVER = re.compile(r"^(?P<files>[^\s:]+)(?::(?P<first>\d+|\{[^}]*\})(?:-(?P<last>\d+|\{[^}]*\}|\$))?)?"
+WAIVER = re.compile(r"^(?:(?P<block>[a-z_]+)@)?(?P<files>[^\s:]+)"
+                    r"(?::(?P<first>\d+|\{[^}]*\})(?:-(?P<last>\d+|\{[^}]*\}|\$))?)?"
                     r"\s+(?P<reason>\S.*)$")
 
 
@@ -57,7 +58,7 @@ def read_waivers(path):
                 continue
             match = WAIVER.match(line)
             if not match:
-                sys.exit(f"{path}:{number}: a waiver is FILES[:FIRST[-LAST]] REASON")
+                sys.exit(f"{path}:{number}: a waiver is [BLOCK@]FILES[:FIRST[-LAST]] REASON")
             waiver = match.groupdict()
             waiver.update(where=f"{path}:{number}", hits=0, bounds={})
             waivers.append(waiver)
@@ -205,7 +206,7 @@ def percent(hit, total):
 
 def report(options):
     points = read_points(options.data)
-    waivers = read_waivers(options.waivers)
+    waivers = [waiver for waiver in read_waivers(options.waivers) if waiver["block"] in (None, options.block)]
     rtl = block_files(options.files)
 
     # SOURCE VIEW: a point is hit if any instance in any run hit it
