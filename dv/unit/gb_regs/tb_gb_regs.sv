@@ -450,6 +450,67 @@ module tb_gb_regs;
     check_eq("unmapped address", data, 0);
   endtask
 
+  // Three writes queued behind a held response: BREADY stays low until all are in
+  task automatic check_write_backlog();
+    logic [LiteAddrW-1:0] addrs      [3];
+    logic [         31:0] values     [3];
+    logic [         31:0] data;
+    int unsigned          responses;
+    int unsigned          guard;
+    section = "write backlog";
+    addrs = '{LiteAddrW'(hdr("AVH_GB_REG_EPOCH")), hdr_at("AVH_GB_REG_TABLE_BASE_LO", 1),
+              hdr_at("AVH_GB_REG_OVF_BASE_LO", 2)};
+    values = '{32'h0000_5A5A, 32'h0123_4580, 32'h0765_4300};
+
+    bus.req.b_ready = 1'b0;
+    foreach (addrs[i]) begin
+      bus.req.aw_valid = 1'b1;
+      bus.req.aw.addr  = addrs[i];
+      bus.req.aw.prot  = '0;
+      bus.req.w_valid  = 1'b1;
+      bus.req.w.data   = values[i];
+      bus.req.w.strb   = '1;
+      guard = 0;
+      while (bus.req.aw_valid || bus.req.w_valid) begin
+        logic aw_take;
+        logic w_take;
+        aw_take = bus.req.aw_valid && bus.rsp.aw_ready;
+        w_take  = bus.req.w_valid && bus.rsp.w_ready;
+        tick();
+        if (aw_take) bus.req.aw_valid = 1'b0;
+        if (w_take) bus.req.w_valid = 1'b0;
+        guard++;
+        if (guard > 50) fail($sformatf("write %0d not taken with BREADY low", i));
+      end
+    end
+    tick(10);
+    if (!bus.rsp.b_valid) fail("no write response presented while BREADY is low");
+
+    // Each write answered once, OKAY, in order
+    responses = 0;
+    guard = 0;
+    bus.req.b_ready = 1'b1;
+    while (guard < 40) begin
+      if (bus.rsp.b_valid) begin
+        check_eq($sformatf("BRESP %0d", responses), bus.rsp.b_resp, AxiRespOkay);
+        responses++;
+      end
+      tick();
+      guard++;
+    end
+    bus.req.b_ready = 1'b0;
+    check_eq("write responses", responses, 3);
+
+    read("AVH_GB_REG_EPOCH", data);
+    check_eq("EPOCH", data, values[0] & hdr("AVH_GB_EPOCH_MASK"));
+    manager.read(addrs[1], data);
+    check_eq("TABLE_BASE_LO of channel 1", data, values[1]);
+    manager.read(addrs[2], data);
+    check_eq("OVF_BASE_LO of channel 2", data, values[2]);
+    check_eq("chan_cfg[1].table_base", chan_cfg[1].table_base[31:0], values[1]);
+    check_eq("chan_cfg[2].ovf_base", chan_cfg[2].ovf_base[31:0], values[2]);
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -477,6 +538,7 @@ module tb_gb_regs;
     rst_n = 1'b1;
     #1;
     check_bus();
+    check_write_backlog();
 
     $display("PASS tb_gb_regs");
     $finish;

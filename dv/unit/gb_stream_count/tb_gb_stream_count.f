@@ -1,0 +1,2 @@
+../../../rtl/common/avh_stream_count.sv
+tb_gb_stream_count.sv
