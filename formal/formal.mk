@@ -51,6 +51,12 @@ FORMAL_RUNS += \
   gb.control.cover \
   gb.router.prove
 
+# Group-by idle terms of the channel around its engines, the scan engine and
+# the ingress
+FORMAL_RUNS += \
+  gb.channel.prove \
+  gb.channel.cover
+
 # Deliberate test bugs in copies of the engines, one idle term removed each
 # (outside CI)
 .PHONY: formal-idle-bugs
