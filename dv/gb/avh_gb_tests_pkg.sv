@@ -16,6 +16,7 @@ package avh_gb_tests_pkg;
   `include "avh_gb_test_perf.svh"
   `include "avh_gb_test_directed.svh"
   `include "avh_gb_test_registers.svh"
+  `include "avh_gb_test_stream_irq.svh"
   `include "avh_gb_test_refused_start.svh"
   `include "avh_gb_test_overflow_exhausted.svh"
   `include "avh_gb_test_read_error.svh"
@@ -40,6 +41,7 @@ package avh_gb_tests_pkg;
     avh_gb_test_rescan      rescan;
     avh_gb_test_perf        perf;
     avh_gb_test_registers   registers;
+    avh_gb_test_stream_irq  stream_irq;
     avh_gb_test_refused_start refused_start;
     avh_gb_test_overflow_exhausted overflow_exhausted;
     avh_gb_test_read_error read_error;
@@ -89,6 +91,10 @@ package avh_gb_tests_pkg;
       "registers": begin
         registers = new(env);
         return registers;
+      end
+      "stream_irq": begin
+        stream_irq = new(env);
+        return stream_irq;
       end
       "refused_start": begin
         refused_start = new(env);
