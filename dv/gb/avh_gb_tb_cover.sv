@@ -133,15 +133,17 @@ module avh_gb_tb_cover
   assign reset_fall = rst_n_q && !rst_n;
 
   // MEMORY PORTS
-  // Reads outstanding per channel, and the channels a job has read from
+  // Reads outstanding per channel, and the channels a job has written. The
+  // scan reads every channel's table and writes nothing, so only the writes
+  // show where the job's tuples went.
   int unsigned reads_open[Channels];
-  logic [Channels-1:0] channels_used = '0;
-  logic [Channels-1:0] port_busy;
+  logic [Channels-1:0] channels_written = '0;
+  logic [Channels-1:0] port_written;
   logic many_reads_open;
   always_comb begin
     many_reads_open = 1'b0;
     for (int c = 0; c < Channels; c++) begin
-      port_busy[c] = m_axi_req[c].ar_valid && m_axi_rsp[c].ar_ready;
+      port_written[c] = m_axi_req[c].aw_valid && m_axi_rsp[c].aw_ready;
       if (reads_open[c] >= MaxReads) many_reads_open = 1'b1;
     end
   end
@@ -155,8 +157,8 @@ module avh_gb_tb_cover
                          - int'(m_axi_rsp[c].r_valid && m_axi_req[c].r_ready && m_axi_rsp[c].r.last);
       end
     end
-    if (!rst_n || (control_write && w_data_q[CmdStart])) channels_used <= '0;
-    else channels_used <= channels_used | port_busy;
+    if (!rst_n || (control_write && w_data_q[CmdStart])) channels_written <= '0;
+    else channels_written <= channels_written | port_written;
   end
 
   // RECORD STREAM
@@ -217,7 +219,7 @@ module avh_gb_tb_cover
   hot_key :
   cover property (@(posedge clk) marker_normal && record0[63:0] == 64'd1 && record0[191:128] >= HotTuples);
   one_channel :
-  cover property (@(posedge clk) marker_normal && $onehot(channels_used) && record0[63:0] > 64'd1);
+  cover property (@(posedge clk) marker_normal && $onehot(channels_written) && record0[63:0] > 64'd1);
   long_chain :
   cover property (@(posedge clk) read_done && read_channel_reg && ar_addr_q[4:0] == OffsetBumpLo &&
                   read_data - ovf_base[read_channel] >= (LongChain - 1) * BucketBytes);
