@@ -29,6 +29,18 @@ class avh_gb_tb_env;
   longint unsigned       aw_mark;
   longint unsigned       w_mark;
   longint unsigned       w_drain;          // W beats from the start to the end of the drain
+  longint unsigned       ovf_mark[TbMaxChannels];
+  longint unsigned       beats_mark;
+  bit                    table_seen;       // STATUS showed table valid since the start
+
+  // Bounds on the end of the drain, for the phase of each read
+  longint                finish_written = -1;  // finish command sent
+  longint                drain_seen = -1;      // last STATUS read in aggregate or drain was sent
+  longint                scan_seen = -1;       // first STATUS read with table valid or in scan answered
+  longint                abort_written = -1;   // first abort after the finish answered
+  longint                stop_seen = -1;       // first scan done, stop done or error interrupt after the finish
+  longint unsigned       hop_reads[TbMaxChannels];
+  longint unsigned       scan_ovf_reads[TbMaxChannels];
   bit                    stream_errors_expected;
 
   int unsigned           drain_timeout = 2_000_000;
@@ -44,6 +56,9 @@ class avh_gb_tb_env;
     knobs = new();
     knobs.bucket_bursts = 1'b1;
     knobs.id_limit = entries;
+
+    // The group-by's ports have no limit on transactions outstanding, only on IDs
+    knobs.max_outstanding = 0;
     for (int c = 0; c < channels; c++) begin
       avh_tb_hbm_port port;
       port = new(c, axi_vifs[c], mem, knobs);
@@ -87,6 +102,13 @@ class avh_gb_tb_env;
     repeat (n) @(posedge ctrl.clk);
   endtask
 
+  // One cycle, or one STATUS read while the end of the drain is still unbounded
+  task wait_cycle();
+    bit [31:0] status;
+    if (finish_written >= 0 && scan_seen < 0 && ctrl.rst_n === 1'b1) read_status(status);
+    else @(posedge ctrl.clk);
+  endtask
+
   // RESET
   // Memory contents survive, transactions do not, so the port models restart with the block
   task reset(int unsigned length = 8);
@@ -116,16 +138,34 @@ class avh_gb_tb_env;
 
   // REGISTERS
   task reg_write(bit [11:0] addr, bit [31:0] data);
-    bit ok;
+    bit     ok;
+    longint sent;
+    sent = longint'(tb_cycle);
     lite.write(addr, data, 4'hF, ok);
     if (!ok) tb_error($sformatf("register write %h did not complete", addr));
+    if (addr == TbRegControl) note_command(data, sent);
   endtask
 
   task reg_read(bit [11:0] addr, output bit [31:0] data);
-    bit ok;
+    bit     ok;
+    longint sent;
+    sent = longint'(tb_cycle);
     lite.read(addr, data, ok);
     if (!ok) tb_error($sformatf("register read %h did not complete", addr));
+    if (ok && addr == TbRegStatus) note_status(data, sent);
   endtask
+
+  function void note_command(bit [31:0] data, longint sent);
+    if (data == 32'd1 << GbTbCmdFinish && finish_written < 0) finish_written = sent;
+    if (data == 32'd1 << GbTbCmdAbort && finish_written >= 0 && abort_written < 0) abort_written = longint'(tb_cycle);
+  endfunction
+
+  function void note_status(bit [31:0] data, longint sent);
+    if (data[GbTbStatusTableValid]) table_seen = 1;
+    if (scan_seen >= 0) return;
+    if (data[GbTbStatusTableValid] || data[2:0] == GbTbStScan) scan_seen = longint'(tb_cycle);
+    else if (data[2:0] == GbTbStAggregate || data[2:0] == GbTbStDrain) drain_seen = sent;
+  endfunction
 
   task command(int unsigned bit_number);
     reg_write(TbRegControl, 32'd1 << bit_number);
@@ -234,6 +274,14 @@ class avh_gb_tb_env;
     model.begin_job(j);
     source.mark_phase();
     mark_ports();
+    table_seen = 0;
+    beats_mark = scoreboard.beats;
+    scoreboard.job_first_beat = -1;
+    finish_written = -1;
+    drain_seen = -1;
+    scan_seen = -1;
+    abort_written = -1;
+    stop_seen = -1;
     start_cycle = longint'(tb_cycle);
     drain_end_cycle = -1;
     command(GbTbCmdStart);
@@ -250,6 +298,10 @@ class avh_gb_tb_env;
       ar_mark += ports[c].ar_count;
       aw_mark += ports[c].aw_count;
       w_mark += ports[c].w_beat_count;
+      ovf_mark[c] = ports[c].ar_ovf_count;
+      ports[c].idle_runs.delete();
+      ports[c].idle_now = 0;
+      ports[c].log_idle = 1;
     end
   endfunction
 
@@ -338,13 +390,13 @@ class avh_gb_tb_env;
   // INTERRUPTS
   // Waits for irq and returns INT_STATUS, cleared
   task wait_interrupt(output bit [31:0] status, input int unsigned timeout);
-    int unsigned waited;
-    waited = 0;
+    longint since;
+    longint seen;
+    since = longint'(tb_cycle);
     status = '0;
     while (ctrl.irq !== 1'b1) begin
-      @(posedge ctrl.clk);
-      waited++;
-      if (waited > timeout) begin
+      wait_cycle();
+      if (longint'(tb_cycle) - since > longint'(timeout)) begin
         tb_error($sformatf("no interrupt within %0d cycles (marker %0s, source %0s, %0d records taken)", timeout,
                            scoreboard.marker_seen() ? "taken" : "due", source.idle() ? "idle" : "busy",
                            scoreboard.records));
@@ -352,8 +404,12 @@ class avh_gb_tb_env;
         return;
       end
     end
+    seen = longint'(tb_cycle);
     reg_read(TbRegIntStatus, status);
     if (status == 0) tb_error("irq high with INT_STATUS zero");
+    if (finish_written >= 0 && stop_seen < 0 &&
+        (status[GbTbIntScanDone] || status[GbTbIntStopDone] || status[GbTbIntError]))
+      stop_seen = seen;
     reg_write(TbRegIntStatus, status);
     repeat (2) @(posedge ctrl.clk);
   endtask
@@ -474,23 +530,159 @@ class avh_gb_tb_env;
     home = model.home_buckets();
     scan_reads = (longint'(channels) << job.log2_buckets) + taken;
     expect_counter(where, "OVERFLOW_TAKEN", value[GbTbCntOverflowTaken], taken);
-    if (value[GbTbCntBucketReads] < home + scan_reads || value[GbTbCntBucketReads] > reads)
-      tb_error($sformatf("%s: BUCKET_READS %0d outside [%0d, %0d] (home buckets used plus scan reads, reads seen)",
-                         where, value[GbTbCntBucketReads], home + scan_reads, reads));
-    if (value[GbTbCntBucketWrites] < table_checker.buckets_used || value[GbTbCntBucketWrites] > writes)
-      tb_error($sformatf("%s: BUCKET_WRITES %0d outside [%0d, %0d] (buckets holding groups, writes seen)", where,
-                         value[GbTbCntBucketWrites], table_checker.buckets_used, writes));
+    expect_port_counters(where, value[GbTbCntBucketReads], value[GbTbCntBucketWrites], value[GbTbCntChainHops], taken);
+
+    // The memory model's own counts must reach what a complete job needs
+    if (reads < home + scan_reads)
+      tb_error($sformatf("%s: %0d reads on the ports, below %0d home buckets used plus %0d scan reads", where, reads,
+                         home, scan_reads));
+    if (writes < table_checker.buckets_used)
+      tb_error($sformatf("%s: %0d writes on the ports, below the %0d buckets holding groups", where, writes,
+                         table_checker.buckets_used));
     if (value[GbTbCntMerged] > value[GbTbCntApplied])
       tb_error($sformatf("%s: MERGED %0d above APPLIED %0d", where, value[GbTbCntMerged], value[GbTbCntApplied]));
-    if (value[GbTbCntChainHops] < taken)
-      tb_error($sformatf("%s: CHAIN_HOPS %0d below the %0d overflow buckets taken", where, value[GbTbCntChainHops],
-                         taken));
     if (value[GbTbCntBusyCycles] == 0 || value[GbTbCntBusyCycles] > tb_cycle - start_cycle)
       tb_error($sformatf("%s: BUSY_CYCLES %0d outside [1, %0d]", where, value[GbTbCntBusyCycles],
                          tb_cycle - start_cycle));
     if (table_checker.count_total != model.applied)
       tb_error($sformatf("%s: counts in the table add up to %0d, APPLIED is %0d", where, table_checker.count_total,
                          model.applied));
+  endtask
+
+  // PORT COUNTERS
+  // The drain ends with no VALID raised and nothing outstanding on any port, and the scan's
+  // reads come after it. On each port the idle run that spans the end of the drain therefore
+  // splits the overflow reads into hops and scan reads. The run is looked for between the last
+  // sign of the drain and the first sign of the scan. When the runs found there disagree, or
+  // none is found, the phase is undecided and the check fails.
+  function void drain_bounds(output longint lo, output longint hi);
+    lo = (finish_written >= 0) ? finish_written : start_cycle;
+    if (drain_seen > lo) lo = drain_seen;
+    hi = scan_seen;
+    if (scoreboard.job_first_beat >= 0 && (hi < 0 || scoreboard.job_first_beat < hi)) hi = scoreboard.job_first_beat;
+    if (abort_written >= 0 && (hi < 0 || abort_written < hi)) hi = abort_written;
+    if (stop_seen >= 0 && (hi < 0 || stop_seen < hi)) hi = stop_seen;
+
+    // Two cycles each side for the flops between the ports and the state
+    lo -= 2;
+    if (hi >= 0) hi += 2;
+  endfunction
+
+  function bit split_phases(string where);
+    longint lo;
+    longint hi;
+    bit     ok;
+    drain_bounds(lo, hi);
+    if (hi < 0) begin
+      tb_error($sformatf("%s: scan seen but no cycle bounds its start", where));
+      return 0;
+    end
+    ok = 1;
+    foreach (ports[c]) begin
+      bit              found;
+      longint unsigned snapshot;
+      found = 0;
+      foreach (ports[c].idle_runs[i]) begin
+        avh_tb_hbm_port::idle_run_t run;
+        run = ports[c].idle_runs[i];
+        if ((run.last >= 0 && run.last < lo) || run.first > hi) continue;
+        if (found && run.ovf_reads != snapshot) begin
+          tb_error($sformatf("%s: port %0d has idle runs with %0d and %0d overflow reads between cycles %0d and %0d, so the end of the drain is undecided",
+                             where, c, snapshot - ovf_mark[c], run.ovf_reads - ovf_mark[c], lo, hi));
+          ok = 0;
+        end
+        if (!found) snapshot = run.ovf_reads;
+        found = 1;
+      end
+      if (!found) begin
+        tb_error($sformatf("%s: port %0d never idle between cycles %0d and %0d, where the drain ended", where, c,
+                           lo, hi));
+        ok = 0;
+        snapshot = ports[c].ar_ovf_count;
+      end
+      hop_reads[c] = snapshot - ovf_mark[c];
+      scan_ovf_reads[c] = ports[c].ar_ovf_count - snapshot;
+    end
+    return ok;
+  endfunction
+
+  // First read of the scan, or -1 while no port has left its drain run
+  function longint scan_first_read();
+    longint first;
+    longint lo;
+    longint hi;
+    first = -1;
+    drain_bounds(lo, hi);
+    if (hi < 0) return -1;
+    foreach (ports[c]) begin
+      foreach (ports[c].idle_runs[i]) begin
+        avh_tb_hbm_port::idle_run_t run;
+        run = ports[c].idle_runs[i];
+        if (run.last < lo || run.first > hi) continue;
+        if (first < 0 || run.last + 1 < first) first = run.last + 1;
+      end
+    end
+    return first;
+  endfunction
+
+  function bit scan_started(bit [31:0] status);
+    return table_seen || status[GbTbStatusTableValid] || scoreboard.beats != beats_mark;
+  endfunction
+
+  // BUCKET_READS and BUCKET_WRITES are every AR and AW since the start, CHAIN_HOPS the overflow
+  // reads before the scan plus the buckets taken
+  task expect_port_counters(string where, longint unsigned bucket_reads, longint unsigned bucket_writes,
+                            longint unsigned chain_hops, longint unsigned taken);
+    bit [31:0]       status;
+    longint unsigned reads;
+    longint unsigned writes;
+    longint unsigned w_beats;
+    longint unsigned hops;
+    longint unsigned scan_reads;
+    bit              scanned;
+    reg_read(TbRegStatus, status);
+    scanned = scan_started(status);
+    port_totals(reads, writes, w_beats);
+    expect_counter(where, "BUCKET_READS", bucket_reads, reads);
+    expect_counter(where, "BUCKET_WRITES", bucket_writes, writes);
+    if (scanned) begin
+      if (!split_phases(where)) return;
+    end else begin
+      foreach (ports[c]) begin
+        hop_reads[c] = ports[c].ar_ovf_count - ovf_mark[c];
+        scan_ovf_reads[c] = 0;
+      end
+    end
+    hops = 0;
+    scan_reads = 0;
+    foreach (ports[c]) begin
+      hops += hop_reads[c];
+      scan_reads += scan_ovf_reads[c];
+    end
+    if (chain_hops != hops + taken)
+      tb_error($sformatf("%s: CHAIN_HOPS %0d, expected %0d overflow reads before the scan plus %0d buckets taken",
+                         where, chain_hops, hops, taken));
+    tb_info($sformatf("%s: %0d reads, %0d writes, %0d hop reads, %0d scan reads in overflow regions, %0d buckets taken",
+                      where, reads, writes, hops, scan_reads, taken));
+  endtask
+
+  // Counters of port transactions after a stop or a drain, memory idle
+  task check_port_counters(string where);
+    longint unsigned bucket_reads;
+    longint unsigned bucket_writes;
+    longint unsigned chain_hops;
+    longint unsigned taken_count;
+    longint unsigned taken;
+    if (!memory_idle()) tb_error($sformatf("%s: port counters read with memory transactions outstanding", where));
+    read_counter(GbTbCntBucketReads, bucket_reads);
+    read_counter(GbTbCntBucketWrites, bucket_writes);
+    read_counter(GbTbCntChainHops, chain_hops);
+    read_counter(GbTbCntOverflowTaken, taken_count);
+    read_bumps();
+    taken = 0;
+    for (int c = 0; c < channels; c++) taken += (bump[c] - job.ovf_base[c]) / GbTbBucketBytes;
+    expect_counter(where, "OVERFLOW_TAKEN", taken_count, taken);
+    expect_port_counters(where, bucket_reads, bucket_writes, chain_hops, taken);
   endtask
 
   function void expect_counter(string where, string name, longint unsigned seen, longint unsigned expected);
@@ -522,10 +714,15 @@ class avh_gb_tb_env;
 
   function void report_summary();
     int peak;
+    int peak_writes;
     peak = 0;
-    foreach (ports[c]) if (ports[c].peak_reads > peak) peak = ports[c].peak_reads;
-    $display("[%s] %0d record beats, %0d markers, peak reads outstanding on a port %0d, longest chain %0d",
-             tb_test_name, scoreboard.beats, scoreboard.markers, peak, table_checker.longest_chain);
+    peak_writes = 0;
+    foreach (ports[c]) begin
+      if (ports[c].peak_reads > peak) peak = ports[c].peak_reads;
+      if (ports[c].peak_writes > peak_writes) peak_writes = ports[c].peak_writes;
+    end
+    $display("[%s] %0d record beats, %0d markers, peak reads and writes outstanding on a port %0d and %0d, longest chain %0d",
+             tb_test_name, scoreboard.beats, scoreboard.markers, peak, peak_writes, table_checker.longest_chain);
   endfunction
 
   function bit memory_idle();

@@ -11,6 +11,7 @@ class avh_gb_tb_scoreboard;
   longint unsigned markers;
   longint unsigned beats;
   longint          first_beat_cycle;
+  longint          job_first_beat = -1;  // first beat since the job's start
   longint          marker_cycle;
   bit [255:0]      last_marker;
 
@@ -46,6 +47,7 @@ class avh_gb_tb_scoreboard;
       return;
     end
     if (first_beat_cycle < 0) first_beat_cycle = longint'(tb_cycle);
+    if (job_first_beat < 0) job_first_beat = longint'(tb_cycle);
     rec0 = data[255:0];
     rec1 = data[511:256];
     if (keep[31:0] != '1) begin

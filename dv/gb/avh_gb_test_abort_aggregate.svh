@@ -44,7 +44,7 @@ class avh_gb_test_abort_aggregate extends avh_gb_test_directed;
 
     // Counts and table up to the stop
     check_conservation("after the abort", applied, dropped);
-    check_partial_table("after the abort", {}, sum);
+    check_partial_table("after the abort", no_skip, sum);
     if (sum != applied) tb_error($sformatf("counts in the table add up to %0d, APPLIED %0d", sum, applied));
     if (applied == 0) tb_error("nothing applied before the abort");
     tb_info($sformatf("abort left %0d groups, %0d tuples applied, %0d dropped", env.table_checker.groups_found,

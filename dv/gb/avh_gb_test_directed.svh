@@ -20,6 +20,7 @@ class avh_gb_test_directed extends avh_gb_test_base;
   localparam int unsigned CauseNoTable = 8;
 
   tb_beat_t held[$];  // beat left presented by a stopped job, taken by the next start
+  tb_addr_t no_skip[$];  // always empty
 
   function new(avh_gb_tb_env env, string name);
     super.new(env, name);
@@ -214,7 +215,8 @@ class avh_gb_test_directed extends avh_gb_test_base;
     end
   endtask
 
-  // Tuples taken at the port equal ACCEPTED, and ACCEPTED = APPLIED + DROPPED
+  // Tuples taken at the port equal ACCEPTED, ACCEPTED = APPLIED + DROPPED, and the port
+  // transaction counters equal the memory model's
   task check_conservation(string what, output longint unsigned applied, output longint unsigned dropped);
     longint unsigned accepted;
     env.read_counter(GbTbCntAccepted, accepted);
@@ -227,6 +229,7 @@ class avh_gb_test_directed extends avh_gb_test_base;
                          env.source.tuples_accepted));
     if (accepted != applied + dropped)
       tb_error($sformatf("%s: ACCEPTED %0d is not APPLIED %0d + DROPPED %0d", what, accepted, applied, dropped));
+    env.check_port_counters(what);
   endtask
 
   // Table walk after a stop. Every group must be a key sent, with a count no larger than the

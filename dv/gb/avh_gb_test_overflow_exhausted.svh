@@ -61,7 +61,7 @@ class avh_gb_test_overflow_exhausted extends avh_gb_test_directed;
     expect_error_info(ErrCodeOverflow, channel, PhaseAggregate, job.ovf_limit[channel], "overflow region exhausted");
     check_conservation("after the overflow error", applied, dropped);
     if (dropped == 0) tb_error("DROPPED 0 after the overflow error");
-    check_partial_table("after the overflow error", {}, sum);
+    check_partial_table("after the overflow error", no_skip, sum);
     if (sum != applied) tb_error($sformatf("counts in the table add up to %0d, APPLIED %0d", sum, applied));
     env.read_addr(TbRegBumpLo + 12'(TbChannelStride * channel), bump);
     if (bump != job.ovf_limit[channel])

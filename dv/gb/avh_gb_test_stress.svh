@@ -295,6 +295,8 @@ class avh_gb_test_stress extends avh_gb_test_directed;
     env.expect_counter(where, "EMITTED", value[GbTbCntEmitted], env.scoreboard.records);
     env.expect_counter(where, "BATCHES", value[GbTbCntBatches], env.model.batches);
     env.expect_counter(where, "OVERFLOW_TAKEN", value[GbTbCntOverflowTaken], taken);
+    env.expect_port_counters(where, value[GbTbCntBucketReads], value[GbTbCntBucketWrites], value[GbTbCntChainHops],
+                             taken);
     if (env.table_checker.count_total != env.model.applied)
       tb_error($sformatf("%s: counts in the table add up to %0d, APPLIED is %0d", where,
                          env.table_checker.count_total, env.model.applied));
@@ -531,7 +533,7 @@ class avh_gb_test_stress extends avh_gb_test_directed;
         env.check_job({where, ", rescan after the stop"});
       end
     end else begin
-      check_partial({}, 0, 0, applied, dropped);
+      check_partial(no_skip, 0, 0, applied, dropped);
       settle(0, where);
       if (tb_chance(50)) refused(32'd1 << GbTbCmdRescan, CauseNoTable, {where, ", rescan after a stop before the scan"});
     end
@@ -545,7 +547,7 @@ class avh_gb_test_stress extends avh_gb_test_directed;
     bit              scanned;
     int unsigned     code;
     int unsigned     phase;
-    int unsigned     waited;
+    longint          since;
     bit [2:0]        phases;
     longint unsigned beats_mark;
     longint unsigned applied;
@@ -568,11 +570,8 @@ class avh_gb_test_stress extends avh_gb_test_directed;
       stalled = phases[2] && tb_chance(40);
       env.sink.hold = stalled;
       finish_if_running(1, 1);
-      waited = 0;
-      while (stalled && env.ctrl.irq !== 1'b1 && waited < 3000) begin
-        env.cycles(1);
-        waited++;
-      end
+      since = longint'(tb_cycle);
+      while (stalled && env.ctrl.irq !== 1'b1 && longint'(tb_cycle) - since < 3000) env.wait_cycle();
       if (env.ctrl.irq !== 1'b1) begin
         env.sink.hold = 0;
         stalled = 0;
@@ -645,7 +644,7 @@ class avh_gb_test_stress extends avh_gb_test_directed;
     check_input_held();
     close_packet(0, beats_mark, scanned);
     if (scanned) tb_error($sformatf("%s: table valid after the overflow region ran out", where));
-    check_partial({}, 0, 0, applied, dropped);
+    check_partial(no_skip, 0, 0, applied, dropped);
     if (dropped == 0) tb_error($sformatf("%s: DROPPED 0 after the overflow region ran out", where));
     settle(0, where);
     retire_source();
@@ -882,7 +881,7 @@ class avh_gb_test_stress extends avh_gb_test_directed;
       env.abort();
       env.wait_stop(seen);
       if (!seen[GbTbIntStopDone]) tb_error($sformatf("%s: INT_STATUS %h after the abort", where, seen));
-      check_partial({}, 0, 0, applied, dropped);
+      check_partial(no_skip, 0, 0, applied, dropped);
       tb_info($sformatf("%s: %0d new keys, APPLIED %0d DROPPED %0d, %0d overflow buckets linked", where, extra,
                         applied, dropped, env.table_checker.overflow_linked));
       settle(0, where);
