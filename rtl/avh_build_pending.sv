@@ -213,13 +213,21 @@ module avh_build_pending
       free_q
   )) == Slots);
 
-  for (genvar e = 0; e < Entries; e++) begin : g_list_check
-    a_head_in_use :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      nonempty_q[e] |-> !free_q[head_q[e]] && !free_q[tail_q[e]]);
+`ifndef SYNTHESIS
+  // One assertion over every list, where one per list cost a simulator call
+  // each cycle for each of them
+  logic end_free;  // a list's head or tail on a free slot
+
+  always_comb begin
+    end_free = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      end_free |= nonempty_q[e] && (free_q[head_q[e]] || free_q[tail_q[e]]);
+    end
   end
 
-`ifndef SYNTHESIS
+  a_head_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) !end_free);
+
   // Every used slot sits on exactly one list: the list lengths add up to used
   logic [31:0] listed_slots;
 
