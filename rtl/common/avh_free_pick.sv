@@ -85,12 +85,22 @@ module avh_free_pick #(
   // ASSERTIONS
   // Assertions sample rst_n in disable iff, which is not a synchronous flop use
   /* verilator lint_off SYNCASYNCNET */
-  for (genvar g = 0; g < CandGroups; g++) begin : g_cand_check
-    a_candidate_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      cand_valid_q[g] |-> free[g*CandGroupW+32'(cand_low_q[g])] &&
-        (cand_hot_q[g] == CandGroupW'(1) << cand_low_q[g]));
+`ifndef SYNTHESIS
+  // One assertion over every group, where one per group cost a simulator call
+  // each cycle for each of them
+  logic cand_bad;  // a valid candidate that is not free or not one-hot
+
+  always_comb begin
+    cand_bad = 1'b0;
+    for (int unsigned g = 0; g < CandGroups; g++) begin
+      cand_bad |= cand_valid_q[g] && !(free[g*CandGroupW+32'(cand_low_q[g])] &&
+          (cand_hot_q[g] == CandGroupW'(1) << cand_low_q[g]));
+    end
   end
+
+  a_candidate_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !cand_bad);
+`endif
   a_take_avail :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> avail && free[pick]);
   a_pick_onehot :
