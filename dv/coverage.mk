@@ -33,6 +33,10 @@ COV_SECTION_group_by := Group-by cover points
 # times the compile time, and -O2 gained another 5% for 1.75 times. The
 # functions are split at 1,000 statements, because above -O0 gcc takes far
 # longer on the unsplit evaluation functions of the top (four times at -O2).
+# The runtime library is compiled at -O2, because every assertion calls its
+# assertion-control lookup each cycle. In three pairs of hot_key runs on a
+# loaded machine it took 29.0, 48.4 and 46.6 s of CPU time, against 32.6,
+# 53.7 and 48.1 s with the default -Os.
 # A top-level build compiles with COV_BUILD_JOBS processes and takes as many
 # cores of the pool, a unit build with one.
 # Every build compiles the same Verilator runtime files, so with ccache
@@ -42,7 +46,7 @@ export CCACHE_DIR ?= $(BUILD)/ccache
 COV_OBJCACHE := $(if $(shell command -v ccache 2>/dev/null),-MAKEFLAGS OBJCACHE=ccache)
 COV_VERILATOR := verilator --binary --timing --assert -Wno-fatal \
   --coverage-line --coverage-user --output-split-cfuncs 1000 \
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 $(COV_OBJCACHE) -o Vsim
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 $(COV_OBJCACHE) -o Vsim
 COV_BUILD_TEMPLATE = $(COV_VERILATOR) -j {jobs} --top-module {top} {flist} {defines} {params} {extra} \
   --Mdir {folder}
 COV_RUN_TEMPLATE = {binary} {args} +verilator+seed+{seed} +verilator+coverage+file+coverage.dat
