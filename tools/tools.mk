@@ -41,6 +41,10 @@ SIM_TEMPLATE = $(POPPY) sim --threads $(SIM_THREADS) --build-threads $(SIM_BUILD
 SIM_TEMPLATE_LONG = $(POPPY) sim --threads $(SIM_THREADS) --build-threads $(SIM_LONG_BUILD_THREADS) \
   --cache {cache} -F {flist} --top {top} --seed {seed} {defines} {args} {extra}
 
+# Mutant runs end at the first error, because one error already kills the
+# mutant.
+SIM_MUTANT_TEMPLATE = $(SIM_TEMPLATE) --stop-after-errors 1
+
 # Compile and elaborate only, with the same fields, to tell a build error from
 # a failing test.
 SIM_ELAB_TEMPLATE = $(POPPY) elab -F {flist} --top {top} {defines} {args}
