@@ -82,14 +82,22 @@ module avh_gb_agg_checks
     axi_rsp.b_valid |-> (32'(axi_rsp.b.id) < Entries) && (wr_port_q[b_entry] != '0) &&
       ent_valid[b_entry] && wr_busy[b_entry]);
 
-  for (genvar e = 0; e < Entries; e++) begin : g_entry
-    a_port_read_flagged :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (rd_port_q[e] != '0) |-> ent_valid[e] && ent_read[e] && ent_sent[e]);
-    a_port_write_busy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_port_q[e] != '0) |-> ent_valid[e] && wr_busy[e]);
+  // One assertion over every entry, where one per entry cost the simulator a
+  // call per cycle for each of them
+  logic [Entries-1:0] read_unflagged;
+  logic [Entries-1:0] write_unflagged;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      read_unflagged[e]  = (rd_port_q[e] != '0) && !(ent_valid[e] && ent_read[e] && ent_sent[e]);
+      write_unflagged[e] = (wr_port_q[e] != '0) && !(ent_valid[e] && wr_busy[e]);
+    end
   end
+
+  a_port_read_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) read_unflagged == '0);
+  a_port_write_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) write_unflagged == '0);
 
   // TUPLES: every accepted tuple is in a stage, on a list or in flight, or
   // leaves as exactly one applied or dropped event
@@ -155,11 +163,16 @@ module avh_gb_agg_checks
     end
   end
 
-  for (genvar e = 0; e < Entries; e++) begin : g_bound
-    a_read_in_time :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ent_read[e] |-> 32'(age_q[e]) + 1 <= 8 * (32'(longest) + 1) + 2);
+  logic [Entries-1:0] read_late;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      read_late[e] = ent_read[e] && !(32'(age_q[e]) + 1 <= 8 * (32'(longest) + 1) + 2);
+    end
   end
+
+  a_read_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) read_late == '0);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
