@@ -1,12 +1,26 @@
-// Reset in mid-aggregate or mid-scan, a register access from the first cycle after release,
-// then a fresh job on the same regions under a new epoch
+// Reset in mid-aggregate, in the drain, in mid-scan or while a stop finishes, a register access
+// from the first cycle after release, then a fresh job on the same regions under a new epoch
 class avh_gb_test_reset_mid extends avh_gb_test_directed;
-  bit in_scan;
+  typedef enum {
+    InAggregate,
+    InDrain,
+    InScan,
+    InStop
+  } point_t;
+
+  point_t point;
+  bit     long_latency;
 
   function new(avh_gb_tb_env env, string name);
     super.new(env, name);
     watchdog = 1_500_000;
-    in_scan = (name == "reset_scan");
+    case (name)
+      "reset_scan": point = InScan;
+      "reset_drain": point = InDrain;
+      "reset_stop": point = InStop;
+      default: point = InAggregate;
+    endcase
+    long_latency = !$test$plusargs("SHORT_LATENCY");
   endfunction
 
   function int unsigned outstanding();
@@ -16,7 +30,36 @@ class avh_gb_test_reset_mid extends avh_gb_test_directed;
     return n;
   endfunction
 
-  task one_reset(bit write_first);
+  task start_finish();
+    env.source.wait_idle();
+    env.scoreboard.expect_scan(0, point == InStop);
+    env.finish_cycle = longint'(tb_cycle);
+    env.command(GbTbCmdFinish);
+  endtask
+
+  // State read just before the reset, with memory transactions in flight
+  task expect_busy_state(int unsigned expected, string what);
+    int unsigned state;
+    env.read_state(state);
+    if (state != expected) tb_error($sformatf("reset %s: state %0d before the reset, expected %0d", what, state, expected));
+    if (outstanding() == 0) tb_error($sformatf("reset %s: no memory transaction outstanding at the reset", what));
+  endtask
+
+  // A stop from the aggregate phase, or from a scan with the sink stalled
+  task stop_then_wait(bit in_scan);
+    if (in_scan) begin
+      env.sink.hold = 1;
+      start_finish();
+      env.wait_drain();
+      while (outstanding() < 16) env.cycles(1);
+    end else begin
+      while (env.source.tuples_accepted < 1000 || outstanding() < 16) env.cycles(1);
+    end
+    env.abort();
+    env.cycles($urandom_range(30, 0));
+  endtask
+
+  task one_reset(bit write_first, bit second);
     avh_gb_tb_job    job;
     bit [63:0]       pool[$];
     bit [63:0]       keys[$];
@@ -25,27 +68,48 @@ class avh_gb_test_reset_mid extends avh_gb_test_directed;
     longint unsigned memory_mark;
     string           what;
 
-    what = in_scan ? "in mid-scan" : "in mid-aggregate";
+    case (point)
+      InScan: what = "in mid-scan";
+      InDrain: what = "in the drain";
+      InStop: what = second ? "in the stop of a scan" : "in the stop of an aggregate phase";
+      default: what = "in mid-aggregate";
+    endcase
     random_timing();
     env.knobs.lat_min = $urandom_range(200, 80);
     env.knobs.lat_max = env.knobs.lat_min + 100;
     env.sink.ready_pct = 60;
+
+    // The stop waits for every answer, so long latency keeps it going. SHORT_LATENCY keeps
+    // the range above, which leaves fewer writes outstanding on a port.
+    if ((point == InStop || point == InDrain) && long_latency) begin
+      env.knobs.lat_min = $urandom_range(600, 400);
+      env.knobs.lat_max = env.knobs.lat_min + 200;
+    end
     job = env.new_job(7, 64);
     random_functions(job);
     env.unique_keys(2500, pool);
     repeated(pool, 3, keys, values);
     env.start_job(job);
     env.send(keys, values, 256);
-    if (in_scan) begin
-      env.source.wait_idle();
-      env.scoreboard.expect_scan(0);
-      env.finish_cycle = longint'(tb_cycle);
-      env.command(GbTbCmdFinish);
-      env.wait_drain();
-      while (env.scoreboard.records < 300 || outstanding() == 0) env.cycles(1);
-    end else begin
-      while (env.source.tuples_accepted < keys.size() / 2 || outstanding() == 0) env.cycles(1);
-    end
+    case (point)
+      InScan: begin
+        start_finish();
+        env.wait_drain();
+        while (env.scoreboard.records < 300 || outstanding() == 0) env.cycles(1);
+      end
+      InDrain: begin
+        start_finish();
+        env.cycles($urandom_range(40, 0));
+        expect_busy_state(GbTbStDrain, what);
+      end
+      InStop: begin
+        stop_then_wait(second);
+        expect_busy_state(GbTbStStopping, what);
+      end
+      default: begin
+        while (env.source.tuples_accepted < keys.size() / 2 || outstanding() == 0) env.cycles(1);
+      end
+    endcase
     reset_with_access(what, write_first);
     check_reset_values(write_first ? GbTbIntAll : 32'd0, $sformatf("after the reset %s", what));
     env.reg_write(TbRegIntEnable, GbTbIntAll);
@@ -73,7 +137,7 @@ class avh_gb_test_reset_mid extends avh_gb_test_directed;
     bit write_first;
     env.init();
     write_first = $urandom_range(1, 0);
-    one_reset(write_first);
-    one_reset(!write_first);
+    one_reset(write_first, 0);
+    one_reset(!write_first, 1);
   endtask
 endclass

@@ -120,7 +120,7 @@ package avh_gb_tests_pkg;
         abort_scan_stall = new(env);
         return abort_scan_stall;
       end
-      "reset_aggregate", "reset_scan": begin
+      "reset_aggregate", "reset_scan", "reset_drain", "reset_stop": begin
         reset_mid = new(env, name);
         return reset_mid;
       end
