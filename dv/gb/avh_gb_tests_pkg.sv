@@ -30,6 +30,7 @@ package avh_gb_tests_pkg;
   `include "avh_gb_test_review_g3.svh"
   `include "avh_gb_test_review_g4.svh"
   `include "avh_gb_test_stress.svh"
+  `include "avh_gb_test_marker_error.svh"
 
   function automatic avh_gb_test_base avh_gb_create_test(string name, avh_gb_tb_env env);
     avh_gb_test_smoke       smoke;
@@ -55,6 +56,7 @@ package avh_gb_tests_pkg;
     avh_gb_test_review_g4 review_g4;
     avh_gb_test_reset_mid reset_mid;
     avh_gb_test_stress stress;
+    avh_gb_test_marker_error marker_error;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -147,6 +149,10 @@ package avh_gb_tests_pkg;
       "stress": begin
         stress = new(env);
         return stress;
+      end
+      "marker_error": begin
+        marker_error = new(env);
+        return marker_error;
       end
       default: return null;
     endcase
