@@ -129,6 +129,15 @@ class avh_gb_tb_model;
     groups[key].b = next_value(fn_b, signed_b, groups[key].b, value);
   endfunction
 
+  // Group found in memory before the job, not counted as applied
+  function void plant(bit [63:0] key, bit [47:0] count, bit [71:0] a, bit [71:0] b);
+    group_t g;
+    g.count = count;
+    g.a = a;
+    g.b = b;
+    groups[key] = g;
+  endfunction
+
   function void batch_closed();
     batches++;
   endfunction

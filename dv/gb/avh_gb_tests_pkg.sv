@@ -31,6 +31,7 @@ package avh_gb_tests_pkg;
   `include "avh_gb_test_review_g4.svh"
   `include "avh_gb_test_stress.svh"
   `include "avh_gb_test_marker_error.svh"
+  `include "avh_gb_test_chain_region.svh"
 
   function automatic avh_gb_test_base avh_gb_create_test(string name, avh_gb_tb_env env);
     avh_gb_test_smoke       smoke;
@@ -57,6 +58,7 @@ package avh_gb_tests_pkg;
     avh_gb_test_reset_mid reset_mid;
     avh_gb_test_stress stress;
     avh_gb_test_marker_error marker_error;
+    avh_gb_test_chain_region chain_region;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -153,6 +155,10 @@ package avh_gb_tests_pkg;
       "marker_error": begin
         marker_error = new(env);
         return marker_error;
+      end
+      "chain_region": begin
+        chain_region = new(env);
+        return chain_region;
       end
       default: return null;
     endcase
