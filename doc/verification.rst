@@ -640,6 +640,97 @@ No point counts the probe engine's input skid entry full. The entry fills
 only while an absent record of an anti join waits for the output, but it is
 internal to the engine and the cover module watches the ports only.
 
+Group-by tests
+--------------
+
+``dv/gb/gb_tb_top.sv`` drives ``avh_group_by`` with the join's memory port
+models in whole-bucket bursts. Every ID must stay below ``entries``. The
+group-by's specification sets no limit on the transactions outstanding on a
+port, so none is checked, and the peaks of reads and of writes outstanding
+on a port are printed at the end of each run.
+
+The tests check every counter at the end of a job and after each stop.
+``ACCEPTED``, ``APPLIED``, ``DROPPED``, ``CREATED``, ``EMITTED``,
+``BATCHES`` and ``OVERFLOW_TAKEN`` are compared with the reference model and
+the table walk. The specification gives ``BUCKET_READS``, ``BUCKET_WRITES``
+and ``CHAIN_HOPS`` for performance work only, but each of them counts port
+transactions, so we check them exactly against the memory ports' own counts:
+
+- ``BUCKET_READS`` equals the AR transfers taken on all ports since the
+  start, those of a rescan included.
+- ``BUCKET_WRITES`` equals the AW transfers taken since the start.
+- ``CHAIN_HOPS`` equals the reads taken in the overflow regions in the
+  aggregate phase, plus ``OVERFLOW_TAKEN``.
+
+The drain ends only when no ``VALID`` is raised and nothing is outstanding,
+and the scan's reads come after it. Each port model therefore logs its idle
+runs, and the run that spans the end of the drain splits that port's
+overflow reads into hops and scan reads. The run is looked for between the
+last sign of the drain (the finish command, or a later ``STATUS`` read in the
+aggregate or drain state) and the first sign of the scan (a ``STATUS`` read
+with table valid or in the scan state, the first record beat, an abort
+written after the finish, or a scan done, stop done or error interrupt). To
+keep that window short, the testbench reads ``STATUS`` without a pause while
+it waits for an interrupt between the finish and the first sign of the scan.
+A port with no idle run in the window, or with two runs there that differ in
+their overflow reads, fails the check, because the phase of those reads is
+then undecided. A job stopped before its drain completed has table valid
+clear, and all its overflow reads are hops.
+
+``MERGED`` and ``BUSY_CYCLES`` depend on timing. After a normal scan we
+require ``MERGED`` to be at most ``APPLIED``, and ``BUSY_CYCLES`` to lie
+between 1 and the cycles from the start command to the counter read.
+
+The tests below check the design review's fixes at the top level. The other
+group-by tests are listed with their seeds in ``dv/tests/regress.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - stimulus and checks
+   * - ``gb_reset_drain``
+     - Reset asserted in the drain, with the state read just before it and
+       memory transactions outstanding. A register access (an ``ID`` read or
+       an ``INT_ENABLE`` write) is presented from the first cycle after
+       ``rst_n`` rises and must be taken on the first cycle after the
+       synchronized release. Every register must read its reset value, no
+       memory transaction may follow, rescan is refused with cause 8, and a
+       new job under a new epoch on the same regions must pass in full. The
+       test runs twice, once with each access, at a memory latency of 400 to
+       800 cycles.
+   * - ``gb_reset_stop``
+     - The same, with the reset asserted in the stopping state of an abort.
+       The first abort is written in the aggregate phase, the second in a
+       scan with the sink stalled. The long memory latency keeps the stop
+       going until the reset.
+   * - ``gb_reset_drain_short``, ``gb_reset_stop_short``
+     - The two tests above with ``+SHORT_LATENCY``, at a memory latency of
+       80 to 300 cycles.
+   * - ``gb_chain_region``
+     - Four jobs, each with a home bucket planted with the job's epoch, three
+       groups and a next pointer. The pointer lies just below ``OVF_BASE``
+       (the channel's last home bucket), at ``OVF_LIMIT``, inside the region
+       but not a multiple of 128, and at another channel's overflow base.
+       Other keys are aggregated first, then one new key of the planted
+       bucket is sent. The chain error must be
+       captured with the aggregate phase and the pointer in ``ERR_ADDR``,
+       with ``ERR_COUNT`` 0, no read of the pointer's bucket, that one tuple
+       dropped, the others applied and the planted bucket unchanged. The
+       counters are checked exactly as above. A clean job from the error
+       state follows.
+   * - ``gb_marker_error_1``, ``gb_marker_error_2``
+     - Memory latency fixed at 100 cycles with responses oldest first, so a
+       reference run gives the cycles from the scan's first read to the end
+       marker. For each offset (0 to 24, and 25 to 48) one SLVERR is
+       presented that many cycles before the reference marker, on the last
+       read of an empty home bucket made by then, held back to that cycle.
+       Each time the marker must carry the aborted and error bits, the state
+       must be error, ``ERR_INFO`` must give code 1, the scan phase and that
+       bucket, ``ERR_COUNT`` must be 0, and the table and counters must be
+       exact.
+
 Group-by cover points
 ---------------------
 
@@ -706,9 +797,12 @@ them with the group-by's figures and fails on the same conditions.
      - ``STATUS`` read with finish pending, a rescan written in the error
        state, and the error state read
      - ``gb_finish_boundary``, ``gb_read_error``
-   * - ``reset_aggregate``, ``reset_scan``
-     - reset asserted in the aggregate or scan state read last
-     - ``gb_reset_aggregate``, ``gb_reset_scan``
+   * - ``reset_aggregate``, ``reset_drain``, ``reset_scan``,
+       ``reset_stopping``
+     - reset asserted in the aggregate, drain, scan or stopping state read
+       last
+     - ``gb_reset_aggregate``, ``gb_reset_drain``, ``gb_reset_scan``,
+       ``gb_reset_stop``
    * - ``refused_log2_buckets``, ``refused_alignment``,
        ``refused_overflow_limit``, ``refused_function``,
        ``refused_command``, ``refused_locked``,
