@@ -292,6 +292,23 @@ module avh_gb_agg_engine
     end
   end
 
+  // The turn unit takes the queue's head from a register. Read from the queue
+  // through its multiplexer of all words, the head reached the turn's start
+  // and the list pop of the same cycle. An entry goes straight into the
+  // register when the queue behind it is empty, so the head appears in the
+  // cycle after the push, as it did from the queue alone.
+  logic         fifo_push;
+  logic         fifo_valid;
+  queue_entry_t fifo_head;
+  logic         fifo_pop;
+  logic         head_load;
+  logic         queue_valid_q;
+  queue_entry_t queue_head_q;
+
+  assign head_load = !queue_valid_q || queue_pop;
+  assign fifo_pop  = head_load && fifo_valid;
+  assign fifo_push = queue_push && !(head_load && !fifo_valid);
+
   avh_fifo #(
       .T    (queue_entry_t),
       .Depth(Entries)
@@ -299,18 +316,33 @@ module avh_gb_agg_engine
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (stop_q),
-      .in_valid (queue_push),
+      .in_valid (fifo_push),
       .in_data  (queue_in),
       /* verilator lint_off PINCONNECTEMPTY */  // an entry is queued at most once
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .out_valid(queue_valid),
-      .out_data (queue_head),
-      .out_ready(queue_pop),
+      .out_valid(fifo_valid),
+      .out_data (fifo_head),
+      .out_ready(fifo_pop),
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid_q <= 1'b0;
+      queue_head_q  <= '0;
+    end else if (stop_q) begin
+      queue_valid_q <= 1'b0;
+    end else if (head_load) begin
+      queue_valid_q <= fifo_valid || queue_push;
+      queue_head_q  <= fifo_valid ? fifo_head : queue_in;
+    end
+  end
+
+  assign queue_valid = queue_valid_q;
+  assign queue_head  = queue_head_q;
 
   // HOME RE-READ
   // An entry away from home with tuples in its next-pass list, no pass, no
@@ -444,23 +476,30 @@ module avh_gb_agg_engine
   assign r_entry = axi_rsp.r.id[EntW-1:0];
   assign r_beat  = ent_beat_q[r_entry];
 
-  // Bookkeeping of a beat waits a cycle in registers, off the port timing
-  logic            r_fire_q;
-  logic [EntW-1:0] r_entry_q;
-  logic            r_last_q;
-  logic            r_error_q;
-  logic            r_dec_q;
+  // A beat waits a cycle in registers, off the port timing, and lands in its
+  // macro from there in the cycle of its bookkeeping. The apply turns learn
+  // which macro is taken from these registers, so the beat's ID does not reach
+  // the turn's decisions in the cycle it arrives.
+  logic                r_fire_q;
+  logic [    EntW-1:0] r_entry_q;
+  logic [   BeatW-1:0] r_beat_q;
+  logic                r_last_q;
+  logic                r_error_q;
+  logic                r_dec_q;
+  logic [AxiDataW-1:0] r_wdata_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_fire_q  <= 1'b0;
       r_entry_q <= '0;
+      r_beat_q  <= '0;
       r_last_q  <= 1'b0;
       r_error_q <= 1'b0;
       r_dec_q   <= 1'b0;
     end else begin
       r_fire_q  <= r_fire;
       r_entry_q <= r_entry;
+      r_beat_q  <= r_beat;
       r_last_q  <= axi_rsp.r.last;
       r_error_q <= axi_rsp.r.resp[1];
       r_dec_q   <= (axi_rsp.r.resp == AxiRespDecErr);
@@ -480,11 +519,18 @@ module avh_gb_agg_engine
     end
   end
 
+  // The header beat is written with the epoch rule applied
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      r_wdata_q <= (r_beat == '0) ? AxiDataW'(r_hdr_clean) : axi_rsp.r.data;
+    end
+  end
+
   // BUCKET RAM
   // A landing beat has its macro, and the turn unit reads or stores only the
   // macros left free
   for (genvar b = 0; b < GbBucketBeats; b++) begin : g_ram_free
-    assign ram_free[b] = !(r_fire && (32'(r_beat) == b));
+    assign ram_free[b] = !(r_fire_q && (32'(r_beat_q) == b));
   end
 
   always_comb begin
@@ -494,14 +540,14 @@ module avh_gb_agg_engine
       bram_req[b].en = land || ram_read[b] || ram_store[b];
       bram_req[b].we = land || ram_store[b];
       if (land) begin
-        bram_req[b].addr = EntryW'(r_entry);
+        bram_req[b].addr = EntryW'(r_entry_q);
       end else if (ram_store[b]) begin
         bram_req[b].addr = EntryW'(ram_store_entry);
       end else begin
         bram_req[b].addr = EntryW'(ram_read_entry);
       end
       if (land) begin
-        bram_req[b].wdata = (b == 0) ? AxiDataW'(r_hdr_clean) : axi_rsp.r.data;
+        bram_req[b].wdata = r_wdata_q;
       end else begin
         bram_req[b].wdata = store_image[b*AxiDataW+:AxiDataW];
       end
@@ -732,7 +778,7 @@ module avh_gb_agg_engine
       .ram_store     (ram_store),
       .ram_store_entry(ram_store_entry),
       .ram_free      (ram_free),
-      .land_entry    (r_entry),
+      .land_entry    (r_entry_q),
       .ram_rdata     (bram_rdata),
       .store_image   (store_image),
       .move          (move),
