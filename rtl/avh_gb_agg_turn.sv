@@ -306,9 +306,12 @@ module avh_gb_agg_turn
       (queue_poison || kept_hit || prefetched);
   assign queue_pop = start;
 
-  // The first tuple of a turn is popped in its start cycle, except when the
-  // last turn commits in that cycle, because the commit moves its own lists
-  assign early_pop = start && !queue_poison && !end_read && !end_fail && room;
+  // The first tuple of a turn is popped in its start cycle when the unit was
+  // idle. A turn that starts in the cycle the last one leaves pops from the
+  // next cycle on: the leave decision (write record, store register, hop
+  // checks) and the pop of the new entry's list head and its link did not fit
+  // in one cycle, and a commit in that cycle moves the last entry's own lists.
+  assign early_pop = start && (state_q == TurnIdle) && !queue_poison && room;
 
   // STORE REGISTER
   // A finished image goes back to its row from this register, each beat in a
