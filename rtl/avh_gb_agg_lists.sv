@@ -89,30 +89,39 @@ module avh_gb_agg_lists
   logic                run_next_ne;
   logic [SlotIdxW-1:0] append_tail;
   logic                append_ne;
+  logic [SlotIdxW-1:0] append_pass_tail;
+  logic                append_pass_ne;
+  logic [SlotIdxW-1:0] append_next_tail;
+  logic                append_next_ne;
 
+  // The tails of both lists of the appended entry are selected apart and
+  // chosen between last, as the list that an append joins is decided late in
+  // the cycle.
   always_comb begin
-    run_pass_head = '0;
-    run_pass_tail = '0;
-    run_pass_ne   = 1'b0;
-    run_next_head = '0;
-    run_next_ne   = 1'b0;
-    append_tail   = '0;
-    append_ne     = 1'b0;
+    run_pass_head    = '0;
+    run_pass_tail    = '0;
+    run_pass_ne      = 1'b0;
+    run_next_head    = '0;
+    run_next_ne      = 1'b0;
+    append_pass_tail = '0;
+    append_pass_ne   = 1'b0;
+    append_next_tail = '0;
+    append_next_ne   = 1'b0;
     for (int e = 0; e < Entries; e++) begin
       run_pass_head |= run_hot[e] ? pass_head_q[e] : '0;
       run_pass_tail |= run_hot[e] ? pass_tail_q[e] : '0;
       run_pass_ne |= run_hot[e] & pass_ne_q[e];
       run_next_head |= run_hot[e] ? next_head_q[e] : '0;
       run_next_ne |= run_hot[e] & next_ne_q[e];
-      if (append_next) begin
-        append_tail |= append_link[e] ? next_tail_q[e] : '0;
-        append_ne |= append_link[e] & next_ne_q[e];
-      end else begin
-        append_tail |= append_link[e] ? pass_tail_q[e] : '0;
-        append_ne |= append_link[e] & pass_ne_q[e];
-      end
+      append_pass_tail |= append_link[e] ? pass_tail_q[e] : '0;
+      append_pass_ne |= append_link[e] & pass_ne_q[e];
+      append_next_tail |= append_link[e] ? next_tail_q[e] : '0;
+      append_next_ne |= append_link[e] & next_ne_q[e];
     end
   end
+
+  assign append_tail = append_next ? append_next_tail : append_pass_tail;
+  assign append_ne   = append_next ? append_next_ne : append_pass_ne;
 
   assign pop_slot   = run_pass_head;
   assign pop_last   = (run_pass_head == run_pass_tail);
