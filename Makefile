@@ -119,7 +119,8 @@ REGRESS = python3 dv/regress.py --list dv/tests/regress.list --out $(BUILD)/test
   --long '$(TEST_LONG)' --long-template '$(SIM_TEMPLATE_LONG)' --throughput '$(TEST_THROUGHPUT)' \
   --randinit-template '$(call SIM_RANDOM_INIT,{module},{seed})' \
   --vbuild-template '$(COV_BUILD_TEMPLATE)' --vrun-template '$(COV_RUN_TEMPLATE)' --vbuilds $(COV_BUILDS) \
-  --vbuild-jobs $(COV_BUILD_JOBS) $(if $(SIM),--sim $(SIM))
+  --vbuild-jobs $(COV_BUILD_JOBS) $(if $(COV_BUILD_EXTRA),--vbuild-extra '$(COV_BUILD_EXTRA)') \
+  $(if $(SIM),--sim $(SIM))
 
 test:
 	@mkdir -p $(BUILD)/test

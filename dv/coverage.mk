@@ -47,6 +47,11 @@ COV_OBJCACHE := $(if $(shell command -v ccache 2>/dev/null),-MAKEFLAGS OBJCACHE=
 COV_VERILATOR := verilator --binary --timing --assert -Wno-fatal \
   --coverage-line --coverage-user --output-split-cfuncs 1000 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 $(COV_OBJCACHE) -o Vsim
+# The aggregation engine bench compiles at -O0 throughout. Its test program
+# becomes one coroutine of about 96,000 lines, which gcc took 356 s to compile
+# at -O1 and 30 s at -O0. Both of its builds then took 163 s of CPU time
+# together, where one had taken 359 s to 437 s, and its 19 tests 57 s.
+COV_BUILD_EXTRA ?= ^tb_gb_agg_engine$$=-MAKEFLAGS OPT_FAST=-O0
 COV_BUILD_TEMPLATE = $(COV_VERILATOR) -j {jobs} --top-module {top} {flist} {defines} {params} {extra} \
   --Mdir {folder}
 COV_RUN_TEMPLATE = {binary} {args} +verilator+seed+{seed} +verilator+coverage+file+coverage.dat

@@ -451,6 +451,8 @@ def main():
     parser.add_argument("--vbuilds", default="", help="folder of the coverage builds")
     parser.add_argument("--vbuild-jobs", type=int, default=4,
                         help="make jobs of a coverage build that runs a top-level testbench")
+    parser.add_argument("--vbuild-extra", action="append", default=[], metavar="PATTERN=WORDS",
+                        help="words added to the coverage build of every top matching PATTERN")
     parser.add_argument("--vbuild-timeout", type=int, default=3600)
     parser.add_argument("--task", action="append", default=[], metavar="TAG=COMMAND",
                         help="an extra command for the pool, such as one formal proof")
@@ -478,15 +480,23 @@ def main():
     tasks = []
 
     # COVERAGE BUILDS, one per configuration
+    build_extra = []
+    for item in options.vbuild_extra:
+        pattern, _, words = item.partition("=")
+        if not words:
+            sys.exit(f"--vbuild-extra {item}: PATTERN=WORDS")
+        build_extra.append((re.compile(pattern), words))
     builds = {}
     for test in tests:
         if test["sim"] != "verilator":
             continue
-        folder = cache_folder(options.vbuilds, test, options.vbuild_template, digests)
+        extra = " ".join(words for pattern, words in build_extra if pattern.search(test["top"]))
+        template = f"{options.vbuild_template} {extra}".strip()
+        folder = cache_folder(options.vbuilds, test, template, digests)
         if folder not in builds:
             top_level = test["flist"].startswith(("dv/tb/", "dv/gb/"))
             jobs = min(options.vbuild_jobs, options.jobs) if top_level else 1
-            command = verilator_build_command(options.vbuild_template, test, folder, jobs)
+            command = verilator_build_command(template, test, folder, jobs)
             # The C++ compile uses every make job, but Verilator itself runs on
             # one thread for a long part of a top-level build, so the build
             # takes half its jobs from the pool.
