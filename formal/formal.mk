@@ -51,11 +51,15 @@ FORMAL_RUNS += \
   gb.control.cover \
   gb.router.prove
 
-# Group-by idle terms of the channel around its engines, the scan engine and
-# the ingress
+# Group-by idle terms: the channel around its engines, and bounded checks of
+# the scan engine and the ingress
 FORMAL_RUNS += \
   gb.channel.prove \
-  gb.channel.cover
+  gb.channel.cover \
+  gb.scan.bmc \
+  gb.scan.cover \
+  gb.ingress.bmc \
+  gb.ingress.cover
 
 # Deliberate test bugs in copies of the engines, one idle term removed each
 # (outside CI)
