@@ -16,3 +16,4 @@ avh_gb_control_checks.sv
 avh_gb_router_checks.sv
 avh_gb_scan_checks.sv
 avh_gb_channel_checks.sv
+avh_gb_ingress_checks.sv
