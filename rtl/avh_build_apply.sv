@@ -80,6 +80,9 @@ module avh_build_apply
   logic                        full;
   logic                        exhausted;
   logic                        next_bad_q;  // next address outside the region
+  avh_bucket_t                 ram_image;
+  logic                        ram_next_valid;
+  logic         [AxiAddrW-1:0] ram_next;
   logic                        blocked;
   logic                        drop_poison;
   logic                        drop_overflow;
@@ -231,7 +234,7 @@ module avh_build_apply
 
   always_ff @(posedge clk) begin
     if (state_q == ApFetch) begin
-      image_q <= avh_bucket_t'(ram_rdata);
+      image_q <= ram_image;
     end
     if (state_q == ApRun) begin
       image_q <= image_next;
@@ -246,15 +249,10 @@ module avh_build_apply
   // next address outside the overflow region or off a bucket refuses it. The
   // check is made on the RAM output as the image is loaded, against registered
   // bounds, and a spill clears it, as the home then points at the bump pointer.
-  function automatic logic [AxiAddrW:0] header_next(input avh_bucket_t image);
-    return {image.hdr.next_valid, image.hdr.next};
-  endfunction
-
-  logic                ram_next_valid;
-  logic [AxiAddrW-1:0] ram_next;
-
-  assign {ram_next_valid, ram_next} = header_next(avh_bucket_t'(ram_rdata));
-  assign chain_addr = image_q.hdr.next;
+  assign ram_image      = avh_bucket_t'(ram_rdata);
+  assign ram_next_valid = ram_image.hdr.next_valid;
+  assign ram_next       = ram_image.hdr.next;
+  assign chain_addr     = image_q.hdr.next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
