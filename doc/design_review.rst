@@ -362,3 +362,95 @@ fail on it.
        one is dropped. Start and rescan are refused until that marker has
        been taken.
      - ``gb_abort_scan_stall``, ``tb_gb_collector``
+
+A code review of the group-by's first RTL found G6 to G10, and the counter
+checks of the top-level scoreboard were tightened with them (G11).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - G6
+     - The scan engine reads a bucket, and a record of it waits for the
+       record queue. A landing read beat of a later bucket writes the same
+       RAM macro in the meantime. A macro is free to change its read data
+       in a write cycle, so the waiting record, or the header's slot count,
+       is taken from corrupt read data.
+     - high
+     - The scan keeps the header's slot count and a record not taken at
+       once in flops. The RAM models of both blocks now replace the read
+       data with random data in every write cycle, and the probe walk of
+       the join holds its read beats while a pass still compares with the
+       bucket image, for the same reason.
+     - ``tb_gb_scan_engine``, ``tb_gb_scan_randinit``, ``gb_random_*``,
+       ``gb_random_randinit``, and every test of both blocks under the
+       strict RAM models
+   * - G7
+     - A channel reports a read error in the last cycles of the scan. The
+       report is still in its pipeline to the error capture when the
+       collector forms the end marker, so the marker's error flag is clear
+       although ``ERR_INFO`` holds the error and the job stops.
+     - medium
+     - The collector forms no marker while a channel's error report is on
+       its way to the capture, so the flag includes every report made
+       before the channel's last record.
+     - ``gb_marker_error_1`` and ``gb_marker_error_2`` (one read error at
+       each offset from 0 to 48 cycles before the marker), ``tb_gb_collector``,
+       ``tb_gb_control``
+   * - G8
+     - A table region is reused under a new epoch without being zeroed, and
+       a header carries that epoch with a stale ``next`` below ``OVF_BASE``,
+       at or past ``OVF_LIMIT``, or off a bucket. The aggregation engine
+       reads outside the channel's overflow region before the chain error
+       stops the job. The join's probe walk does the same, and its build
+       copies the address down the chain in a spill.
+     - high
+     - Such a ``next`` is a chain error with that address, and no read is
+       issued to it, in the aggregation engine, the probe walk and the
+       build's spill, which is refused.
+     - ``gb_chain_region``, ``tb_gb_agg_bad_next``, ``chain_region``,
+       ``tb_build_engine``, ``tb_probe_engine``
+   * - G9
+     - No test reset the group-by while its drain ran or while a stop
+       waited for its outstanding answers, so a state that leaves reset
+       with a port busy, or a register lost, went unseen.
+     - medium
+     - Tests only. The RTL needed no change.
+     - ``gb_reset_drain``, ``gb_reset_stop`` (each followed by a register
+       access and a new job in the first cycle after reset)
+   * - G10
+     - A background store of an image is cancelled when a read is queued
+       for the same RAM row. That no stored beat lands over a beat of the
+       later read, and that the row loaded by a turn is one image or the
+       other, rested on an argument in the comments.
+     - medium
+     - The two rules are concurrent assertions of the turn unit
+       (``a_store_not_over_read``, ``a_load_one_source``) and part of the
+       aggregation engine's proof.
+     - ``tb_gb_agg_*`` and every top-level test, ``gb/agg.sby prove``
+   * - G11
+     - ``BUCKET_READS``, ``BUCKET_WRITES`` and ``CHAIN_HOPS`` were checked
+       against bounds, so a counter that missed or doubled some
+       transactions passed.
+     - low
+     - The scoreboard checks the three counters exactly against the memory
+       model's own count of read and write bursts and of reads in the
+       overflow region. ``MERGED`` and ``BUSY_CYCLES`` keep the bounds of
+       the test plan.
+     - every group-by top-level test that reads the counters
+   * - G12
+     - At a memory latency of 400 cycles and more, every entry of a channel
+       has two writes outstanding, which its write records allow. The
+       channel's port mux, shared with the join, counted writes to 64 in a
+       7-bit counter, so 128 writes outstanding would read as none, and a
+       drain or stop could end with writes in flight.
+     - high
+     - The port mux takes its write limit as a parameter, twice the entries
+       in the group-by, and the specification states both limits.
+     - ``gb_reset_drain`` (latency 400 to 800 cycles), and the port mux's
+       ``a_writes_max`` in every test

@@ -388,7 +388,8 @@ Memory ports
 
 Every transaction moves one bucket or part of one: ``ARLEN`` 3 for reads,
 32-byte beats (``SIZE`` 5), ``INCR``, ``CACHE`` 0 and ``PROT`` 0. The ID is the
-channel's entry number, 0 to ``entries - 1``. Responses may come in any order
+channel's entry number, 0 to ``entries - 1``. A channel has at most ``entries`` reads
+and ``2 * entries`` writes outstanding, at most two writes for one ID. Responses may come in any order
 across IDs and read beats of different IDs may interleave. A write covers the
 span from the first to the last changed beat of a bucket: ``AWADDR`` is the
 bucket address plus 32 times the first beat, ``AWLEN`` the span less one, and

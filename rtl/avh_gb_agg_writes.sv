@@ -38,7 +38,7 @@ module avh_gb_agg_writes
 
   // Two writes in flight per entry cover a hot entry's write-back rate at
   // the stated memory latency, and the records fit one regfile macro.
-  localparam int unsigned Records = 2;
+  localparam int unsigned Records = GbWritesPerEntry;
   localparam int unsigned RecW = $clog2(Records);
   localparam int unsigned RecCountW = $clog2(Records + 1);
   localparam int unsigned RecordBits = 64;

@@ -181,7 +181,8 @@ module avh_gb_channel
 
   avh_port_mux #(
       .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
+      .axi_rsp_t(axi_rsp_t),
+      .MaxWrites(Cfg.entries * GbWritesPerEntry)
   ) u_port_mux (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -68,6 +68,7 @@ package avh_gb_pkg;
   localparam int unsigned GbBucketAddrLsb = 7;
   localparam int unsigned GbBucketBeats = 4;
   localparam int unsigned GbSlots = 3;
+  localparam int unsigned GbWritesPerEntry = 2;  // write records of one ID
   localparam int unsigned GbBucketW = GbBucketBytes * 8;
   localparam int unsigned RecordW = AxiDataW;  // one group slot, one beat
   localparam int unsigned RecordBytes = RecordW / 8;

@@ -3,7 +3,8 @@ module avh_port_mux
   import avh_pkg::*;
 #(
     parameter type axi_req_t = avh_axi_req_t,
-    parameter type axi_rsp_t = avh_axi_rsp_t
+    parameter type axi_rsp_t = avh_axi_rsp_t,
+    parameter int unsigned MaxWrites = MaxEntries  // writes outstanding at most
 ) (
     input  logic       clk,
     input  logic       rst_n,
@@ -18,8 +19,10 @@ module avh_port_mux
     output logic       quiet
 );
 
-  localparam int unsigned OutstandingW = unsigned'($clog2(MaxEntries + 1));
-  localparam logic [OutstandingW-1:0] MaxOutstanding = OutstandingW'(MaxEntries);
+  localparam int unsigned ReadsW = unsigned'($clog2(MaxEntries + 1));
+  localparam int unsigned WritesW = unsigned'($clog2(MaxWrites + 1));
+  localparam logic [ReadsW-1:0] MaxReads = ReadsW'(MaxEntries);
+  localparam logic [WritesW-1:0] MaxWritesCount = WritesW'(MaxWrites);
 
   typedef enum logic {
     OwnerBuild = 1'b0,
@@ -31,9 +34,9 @@ module avh_port_mux
   owner_e                    owner_target;
   logic                      owner_switch;
 
-  logic   [OutstandingW-1:0] reads_q;  // AR taken, last R beat not yet taken
-  logic   [OutstandingW-1:0] writes_q;  // AW taken, B not yet taken
-  logic   [OutstandingW-1:0] write_data_q;  // last W beat taken, B not yet taken
+  logic   [      ReadsW-1:0] reads_q;  // AR taken, last R beat not yet taken
+  logic   [     WritesW-1:0] writes_q;  // AW taken, B not yet taken
+  logic   [     WritesW-1:0] write_data_q;  // last W beat taken, B not yet taken
   logic                      write_burst_q;  // W burst started, last beat not yet taken
 
   logic                      build_valid;
@@ -91,9 +94,9 @@ module avh_port_mux
       write_data_q  <= '0;
       write_burst_q <= 1'b0;
     end else begin
-      reads_q <= reads_q + OutstandingW'(ar_take) - OutstandingW'(r_last_take);
-      writes_q <= writes_q + OutstandingW'(aw_take) - OutstandingW'(b_take);
-      write_data_q <= write_data_q + OutstandingW'(w_last_take) - OutstandingW'(b_take);
+      reads_q <= reads_q + ReadsW'(ar_take) - ReadsW'(r_last_take);
+      writes_q <= writes_q + WritesW'(aw_take) - WritesW'(b_take);
+      write_data_q <= write_data_q + WritesW'(w_last_take) - WritesW'(b_take);
       if (w_take) begin
         write_burst_q <= !port_req.w.last;
       end
@@ -177,11 +180,11 @@ module avh_port_mux
       (write_data_q != '0) || write_burst_q);
 
   a_reads_max :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_q <= MaxOutstanding);
+  assert property (@(posedge clk) disable iff (!rst_n) reads_q <= MaxReads);
   a_writes_max :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_q <= MaxOutstanding);
+  assert property (@(posedge clk) disable iff (!rst_n) writes_q <= MaxWritesCount);
   a_write_data_max :
-  assert property (@(posedge clk) disable iff (!rst_n) write_data_q <= MaxOutstanding);
+  assert property (@(posedge clk) disable iff (!rst_n) write_data_q <= MaxWritesCount);
   a_r_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
     port_rsp.r_valid && port_req.r_ready |-> reads_q != '0);
