@@ -761,24 +761,24 @@ them with the group-by's figures and fails on the same conditions.
      - ``gb_smoke``
    * - ``sink_stall_scan``
      - ``m_axis`` valid and not ready for 32 cycles in a row
-     - ``gb_abort_scan_stall``, ``gb_stress_*``
+     - ``gb_abort_scan_stall_2``, ``gb_stress_*``
    * - ``marker_aborted``, ``marker_error``, ``marker_rescan``
      - an end marker with the aborted, error or rescan bit, the last after a
        rescan command
-     - ``gb_abort_scan_stall``, ``gb_marker_error_*``, ``gb_rescan``
+     - ``gb_abort_scan_stall_2``, ``gb_marker_error_*``, ``gb_rescan``
    * - ``hot_key``
      - a normal end marker with one group and at least 100,000 tuples applied
      - ``gb_hot_key``
    * - ``one_channel``
-     - a normal end marker of more than one group from a job whose reads all
-       went to one channel
+     - a normal end marker of more than one group from a job whose bucket
+       writes all went to one channel (the scan reads every channel)
      - ``gb_one_channel``
    * - ``long_chain``
      - ``BUMP`` of a channel read at least 33 buckets above its overflow base
      - ``gb_long_chain``
    * - ``reads_open_max``
      - 64 bucket reads outstanding on one channel
-     - ``gb_abort_scan_stall``
+     - ``gb_abort_scan_stall_2``, ``gb_stress_*``
    * - ``read_slverr_aggregate``, ``read_slverr_scan``, ``read_decerr``,
        ``write_slverr``, ``write_decerr``, ``overflow_exhausted``,
        ``chain_error``
@@ -788,11 +788,11 @@ them with the group-by's figures and fails on the same conditions.
        ``gb_stress_*``
    * - ``stream_mixed_keep``
      - ``STREAM_ERRORS`` read above zero
-     - ``gb_registers``
+     - ``gb_registers``, ``gb_stream_irq``
    * - ``abort_aggregate``, ``abort_scan``, ``abort_scan_stalled``
      - abort written in the aggregate or scan state read last, the last with
        the sink stalled and 64 reads outstanding
-     - ``gb_abort_aggregate``, ``gb_abort_scan_stall``
+     - ``gb_abort_aggregate``, ``gb_abort_scan_stall_2``
    * - ``finish_pending``, ``rescan_after_error``, ``error_state``
      - ``STATUS`` read with finish pending, a rescan written in the error
        state, and the error state read
@@ -813,11 +813,14 @@ them with the group-by's figures and fails on the same conditions.
        ``irq_config``, ``irq_stream``
      - ``INT_STATUS`` read with the bit set, enabled, while ``irq`` is high
      - ``gb_smoke``, ``gb_abort_aggregate``, ``gb_read_error``,
-       ``gb_registers``
+       ``gb_registers``, ``gb_stream_irq``
 
 The points watch the ports, so the cases of the design review (G1 to G4) and
 the group created in an overflow bucket with later tuples in flight have no
 point of their own. Their directed tests and the table checker cover them.
+``gb_abort_scan_stall`` runs in the simulator, so its points are counted
+through ``gb_abort_scan_stall_2``, the same test with another seed in the
+coverage build.
 
 Unit testbenches
 ----------------
@@ -987,7 +990,44 @@ block's own file list (``rtl/avh.f`` or ``rtl/avh_gb.f``), so a shared module
 is reported in both blocks from each block's runs alone. Each block must reach
 90% of its lines and branches after the exclusions in
 ``dv/coverage_waivers.txt``, and every point of its cover point table must be
-hit.
+hit. An exclusion that begins with a block name and ``@`` applies to that
+block's report only, for a shared module whose logic is dead in one block.
+
+The group-by's figures come from ``make coverage ONLY='^(gb_|tb_gb_)'
+COV_BLOCKS=group_by``, which runs and merges the group-by's runs alone. Its 60
+passing Verilator runs (top-level tests and unit benches) covered 100.0% of
+the group-by's lines (2,049 of 2,049) and 100.0% of its branches (528 of 528)
+after the exclusions below, and all 48 cover points of its table were hit. The
+run took 40 minutes on two cores. Two runs of other tests failed in it
+(``gb_reset_drain`` and ``gb_reset_stop``), so the target itself failed and
+those two runs are not in the figures. The throughput runs (``perf_gb_*``)
+stay in the simulator and are not counted. In the coverage build
+``perf_gb_uniform`` alone ran for more than 21 minutes before it was stopped,
+against 11 minutes in the simulator on the same shared machine, so the three
+would lengthen the longest tasks of CI, which already takes about 65 of the 75
+minutes allowed.
+
+The group-by's exclusions are:
+
+- the default arms of full cases (control and turn states, the register
+  write response, the word decode of a channel block)
+- the guards for a partial last group of channels in the error capture and
+  the counters, which are dead at 16 channels
+- both engines of a channel reporting an error in one cycle, which the
+  phases rule out
+- a commit that finds both tuple lists of its entry in use, which the turn
+  limit rules out
+- the arm of the collector's rotating pick that ends in a return, which
+  Verilator does not count although it runs
+- in the group-by only, the router FIFO's batch token and the flush of its
+  output skid buffer, because the group-by's ingress sends no ``last`` and
+  the flush is tied low
+
+Two holes were closed by unit bench cases instead. ``tb_gb_stream_count``
+runs the saturating stream error count at 8 bits, because the block's 32-bit
+count saturates only after 2^32 dropped lanes. ``tb_gb_regs`` queues three
+register writes behind a held ``BREADY``, so the write collector has to wait
+with a response it cannot hand on.
 
 Reading of the specification
 ----------------------------
