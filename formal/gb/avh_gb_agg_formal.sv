@@ -75,6 +75,7 @@ module avh_gb_agg_formal
     output logic                              r_held,
     output logic [    EntW-1:0]               r_held_entry,
     output logic                              r_held_last,
+    output logic [                 1:0]       r_held_beat,
 
     // Tuple lists and turn
     output logic [UsedW-1:0]         used,
@@ -118,6 +119,7 @@ module avh_gb_agg_formal
     output logic                     apply_fresh,
     output logic                     queue_valid,
     output logic [EntW-1:0]          queue_entry,
+    output logic                     queue_head_poison,
 
     // Write-back
     output logic                                  wr_push,
@@ -219,6 +221,7 @@ module avh_gb_agg_formal
   assign r_held         = u_agg.r_fire_q;
   assign r_held_entry   = u_agg.r_entry_q;
   assign r_held_last    = u_agg.r_last_q;
+  assign r_held_beat    = u_agg.r_beat_q;
 
   for (genvar k = 0; k < ArDepth; k++) begin : g_arq
     assign arq_id[k] = u_agg.u_ar_queue.mem_q[k].id;
@@ -269,6 +272,7 @@ module avh_gb_agg_formal
   assign apply_fresh    = u_agg.u_turn.apply_fresh;
   assign queue_valid    = u_agg.queue_valid;
   assign queue_entry    = u_agg.queue_head.entry;
+  assign queue_head_poison = u_agg.queue_head.poison;
 
   // WRITES
   assign wr_push      = u_agg.wr_push;

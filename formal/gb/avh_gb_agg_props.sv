@@ -89,6 +89,7 @@ module avh_gb_agg_props
   logic                                    r_held;
   logic           [         EntW-1:0]      r_held_entry;
   logic                                    r_held_last;
+  logic           [                 1:0]   r_held_beat;
   logic           [        UsedW-1:0]      used;
   logic           [        UsedW-1:0]      inflight;
   logic           [      Entries-1:0]      pass_ne;
@@ -128,6 +129,7 @@ module avh_gb_agg_props
   logic                                    apply_fresh;
   logic                                    queue_valid;
   logic           [         EntW-1:0]      queue_entry;
+  logic                                    queue_head_poison;
   logic                                    wr_push;
   logic           [      Entries-1:0][1:0] rec_count;
   logic           [              1:0]      awq_count;
@@ -196,6 +198,7 @@ module avh_gb_agg_props
       .r_held        (r_held),
       .r_held_entry  (r_held_entry),
       .r_held_last   (r_held_last),
+      .r_held_beat   (r_held_beat),
       .used          (used),
       .inflight      (inflight),
       .pass_ne       (pass_ne),
@@ -235,6 +238,7 @@ module avh_gb_agg_props
       .apply_fresh   (apply_fresh),
       .queue_valid   (queue_valid),
       .queue_entry   (queue_entry),
+      .queue_head_poison(queue_head_poison),
       .wr_push       (wr_push),
       .rec_count     (rec_count),
       .awq_count     (awq_count),
@@ -362,12 +366,19 @@ module avh_gb_agg_props
     !rst_n || ((queue_wr_ptr == queue_rd_ptr + 2'(queue_count)) && (32'(queue_count) <= Entries) &&
       (queue_full == (32'(queue_count) == Entries)) && (queue_empty == (queue_count == '0))));
 
-  // Every queued entry is in the apply queue once
+  // Every queued entry is in the apply queue once: in the head register or
+  // in the queue behind it, which holds entries only while the head is valid
   logic [Entries-1:0][2:0] queue_holds;
+
+  h_queue_head :
+  assert property (@(posedge clk) !rst_n || queue_empty || queue_valid);
+  h_queue_head_poison :
+  assert property (@(posedge clk)
+    !rst_n || !queue_valid || (queue_head_poison == ent_poison[queue_entry]));
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      queue_holds[e] = '0;
+      queue_holds[e] = (queue_valid && (queue_entry == EntW'(e))) ? 3'd1 : 3'd0;
       for (int unsigned k = 0; k < Entries; k++) begin
         if ((k < 32'(queue_count)) && (queue_id[2'(queue_rd_ptr+2'(k))] == EntW'(e))) begin
           queue_holds[e] += 3'd1;
@@ -510,10 +521,11 @@ module avh_gb_agg_props
   logic            rd_known_q [GbBucketBeats];
   logic [VerW-1:0] pf_ver_q   [GbBucketBeats];  // version of the beat in the load buffer
   logic            pf_known_q [GbBucketBeats];
+  // A read beat lands in its row from the engine's registers, a cycle after R
   logic [GbBucketBeats-1:0] landing;
 
   for (genvar b = 0; b < GbBucketBeats; b++) begin : g_landing
-    assign landing[b] = r_fire && (ent_beat[r_entry] == 2'(b));
+    assign landing[b] = r_held && (r_held_beat == 2'(b));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -542,8 +554,8 @@ module avh_gb_agg_props
       end
       for (int unsigned b = 0; b < GbBucketBeats; b++) begin
         if (landing[b]) begin
-          row_ver_q[r_entry][b]   <= ver_q[r_entry];
-          row_known_q[r_entry][b] <= 1'b1;
+          row_ver_q[r_held_entry][b]   <= ver_q[r_held_entry];
+          row_known_q[r_held_entry][b] <= 1'b1;
         end else if (ram_store[b]) begin
           row_ver_q[store_entry][b]   <= store_ver_q;
           row_known_q[store_entry][b] <= 1'b1;
@@ -585,6 +597,7 @@ module avh_gb_agg_props
       h_row_landed :
       assert property (@(posedge clk)
         !rst_n || !ent_read[e] || !((32'(ent_beat[e]) > b) || last_held[e]) ||
+          (r_held && (r_held_entry == EntW'(e)) && (r_held_beat == 2'(b))) ||
           (row_known_q[e][b] && (row_ver_q[e][b] == ver_q[e])));
     end
   end
