@@ -13,9 +13,10 @@ mutants: mutants-equiv
 	  --first '$(MUTANT_FIRST)' --only '$(ONLY)'
 
 # Waived mutants proved equivalent to the design, by eqy on the mutated module
-# alone or by SymbiYosys with the proof in the mutant's own folder
+# alone, or by SymbiYosys or a Yosys equivalence script with the proof in the
+# mutant's own folder
 MUTANTS_EQUIV := m18
-MUTANTS_PROVED := m27
+MUTANTS_PROVED := m27 m44
 
 mutants-equiv:
 	@mkdir -p $(BUILD)/mutants/equiv
