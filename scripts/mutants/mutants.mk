@@ -9,7 +9,7 @@ MUTANT_FIRST ?= probe_err_count error_random tb_probe_engine tb_build_engine
 mutants: mutants-equiv
 	@mkdir -p $(BUILD)/mutants
 	python3 scripts/mutants/run_all.py --out $(BUILD)/mutants --jobs $(JOBS) \
-	  --template '$(SIM_TEMPLATE)' --elab-template '$(SIM_ELAB_TEMPLATE)' \
+	  --template '$(SIM_MUTANT_TEMPLATE)' --elab-template '$(SIM_ELAB_TEMPLATE)' \
 	  --first '$(MUTANT_FIRST)' --only '$(ONLY)'
 
 # Waived mutants proved equivalent to the design, by eqy on the mutated module
