@@ -20,6 +20,7 @@ module avh_gb_channel_props
 
   localparam int unsigned HeldW = 6;
   localparam int unsigned PortW = 8;
+  localparam int unsigned MaxWrites = GbCfgFormal.entries * GbWritesPerEntry;
 
   // RESET in the first cycle, free afterwards
   logic init_q = 1'b1;
@@ -118,14 +119,15 @@ module avh_gb_channel_props
   // MEMORY
   // A last R beat comes only for a read whose address was taken, and a B only
   // for a write whose address and data were taken. The engines, cut to free
-  // values here, never have more than MaxEntries transactions outstanding,
-  // which the memory stands in for by taking no address beyond that.
+  // values here, never have more than MaxEntries reads or two writes per
+  // entry outstanding, which the memory stands in for by taking no address
+  // beyond that.
   assume property (@(posedge clk) !axi_rsp.r_valid || !axi_rsp.r.last || (reads_q != '0));
   assume property (@(posedge clk) !axi_rsp.b_valid || ((writes_q != '0) && (write_data_q != '0)));
   assume property (@(posedge clk) !axi_rsp.ar_ready || (reads_q < PortW'(MaxEntries)));
-  assume property (@(posedge clk) !axi_rsp.aw_ready || (writes_q < PortW'(MaxEntries)));
+  assume property (@(posedge clk) !axi_rsp.aw_ready || (writes_q < PortW'(MaxWrites)));
   assume property (@(posedge clk)
-    !axi_req.w_valid || !axi_rsp.w_ready || !axi_req.w.last || (write_data_q < PortW'(MaxEntries)));
+    !axi_req.w_valid || !axi_rsp.w_ready || !axi_req.w.last || (write_data_q < PortW'(MaxWrites)));
 
   // PROPERTIES
   p_idle_nothing_held :
@@ -147,8 +149,8 @@ module avh_gb_channel_props
       && (queue_empty == (queue_count == '0)) && (rec_valid == !queue_empty)));
   h_port_max :
   assert property (@(posedge clk)
-    !rst_n || ((reads_q <= PortW'(MaxEntries)) && (writes_q <= PortW'(MaxEntries))
-      && (write_data_q <= PortW'(MaxEntries))));
+    !rst_n || ((reads_q <= PortW'(MaxEntries)) && (writes_q <= PortW'(MaxWrites))
+      && (write_data_q <= PortW'(MaxWrites))));
   h_slices :
   assert property (@(posedge clk) !rst_n || slices_ok);
   h_port :
