@@ -856,10 +856,22 @@ Mutants
 
 ``make mutants`` applies each one-line fault of
 ``scripts/mutants/mutants.tsv`` to a copy of the tree and runs the tests
-named for it there. A failing test kills the mutant. A build error or a
-wall-clock time-out is no kill, and a survivor fails the target unless the
-table waives it with its reason. Two mutants are waived, and ``make
-mutants-equiv`` proves both equal to the design before the others run.
+named for it there, all in the simulator. A test that runs and fails kills
+the mutant. A build error, a wall-clock time-out or a run that ends before
+any test result is no kill, and a survivor fails the target unless the
+table waives it with its reason. Each block may waive two mutants. The
+join waives m18 and m27 and the group-by waives m44 and m64. ``make
+mutants-equiv`` proves m18, m27 and m44 equal to the design before the
+others run, and m64 is waived by argument.
+
+Each row names its line by number and by its old text. Edits to the RTL move
+lines, so when the numbered line no longer reads the old text, the old text
+is searched for in the file, with the spacing within a line ignored. A
+single occurrence is used, and the run reports the row as relocated so that
+the table can be updated. A row whose text is gone or occurs more than once
+does not run, which fails the target.
+A row leaves the table only when its line is gone or it does not build, and
+later draws only add rows.
 
 m18 changes the subtraction of the channel base from a register address.
 Only bits [8:2] of the offset are used and the base (0x400) changes bit 10
@@ -892,8 +904,29 @@ in one cycle (the probe lists are cut to free values there, as in the probe
 engine proof), and ``tb_probe_err_pair`` runs that case in simulation. The
 engine steps rest on the control contract listed under Assumptions in
 *Formal proofs*, and all three steps are proved at the formal configuration,
-like the engine proofs themselves. ``make mutants-equiv`` took 264 s beside
-other jobs, 77 s of it for m27.
+like the engine proofs themselves.
+
+m44 sets ``r_last_q`` of the aggregation engine on reset. The flop is read
+only in the cycle after a read beat was taken, when it holds that beat's
+RLAST, so its reset value is never read. The Yosys script in
+``scripts/mutants/m44`` reads the engine and its mutated copy at the formal
+configuration, each flattened, matches their nets by name and proves every
+matched net equal by induction over two cycles (``equiv_induct -seq 2``).
+Flops without reset are taken to start from the same value in both copies.
+The mutated flop is left out of the matching, so its readers in the copy see
+its own value, and the proof passes only if every net is proved. Planting
+the fault of m42, or an ``r_last_q`` that ignores RLAST, in place of m44
+leaves nets unproved and fails the script.
+
+m64 forces the flag ``run_next_ne`` of the tuple lists on. It stays waived
+by the argument in its row: a commit then writes the link of the pass
+list's tail slot although the next-pass list is empty, and no list reads a
+tail slot's link before an append writes it again. A proof of the engine
+pair with ``abc pdr`` did not finish within the 20-minute limit of the
+proof script, so m64 is not proved.
+
+``make mutants-equiv`` took 541 s from an empty build folder beside other
+jobs, 93 s of it for m27 and 189 s for m44.
 Formal proofs
 -------------
 
@@ -947,6 +980,211 @@ follows.
 While ``idle`` is high, every count must be zero and no ``VALID``, event or
 error may be raised, and an idle engine that takes no input must be idle in
 the next cycle.
+
+Group-by formal proofs
+----------------------
+
+The group-by's proofs are in ``formal/gb`` and run at ``GbCfgFormal``: two
+channels, four entries and eight tuple slots. The engine and channel proofs
+hold one channel, and the router proof reads the join's harness with
+the router built from ``avh_gb_router_cfg(GbCfgFormal)``. That harness sizes
+its counts from the join's formal configuration, which has the same two
+channels and router depth of 8. Every property below also runs in simulation
+as a concurrent assertion, either in the RTL's assertion section or in a
+checker of ``dv/gb`` bound into every instance of its module. The top-level
+testbench compiles all the checkers, and the unit benches of the aggregation
+engine, the scan engine and control compile their own.
+
+.. list-table:: Group-by properties
+   :header-rows: 1
+   :widths: 34 18 14 34
+
+   * - property
+     - proof task
+     - mode and depth
+     - simulation assertion
+   * - No two valid entries hold one home bucket (``p_unique_home``)
+     - ``gb.agg.prove``
+     - unbounded, 4-induction
+     - ``a_unique_index`` in ``avh_gb_agg_engine``
+   * - Each response ID frees exactly one entry. Every R beat and every B
+       belongs to the one entry with that transfer outstanding. Per entry,
+       the read queued, presented, outstanding at the port or in its last
+       bookkeeping cycle adds up to the read flag, and the write records in
+       use equal the writes queued, presented, outstanding and answered
+       (``p_r_owner``, ``p_b_owner``, ``p_read_once``, ``p_read_sent``,
+       ``p_write_records``)
+     - ``gb.agg.prove``
+     - unbounded, 4-induction
+     - ``a_r_id_known`` in the engine, ``a_b_known`` in
+       ``avh_gb_agg_writes``, and ``a_ar_single``, ``a_r_single``,
+       ``a_b_single``, ``a_port_read_flagged`` and ``a_port_write_busy`` in
+       ``avh_gb_agg_checks``. The checker counts transfers at the port, so
+       the queue terms are proved only.
+   * - Every read completes within 8L + 2 cycles when the memory takes each
+       address within L cycles and sends each beat within L cycles of the
+       address or of the previous beat: 18 cycles at L = 2
+       (``p_read_in_time``)
+     - ``gb.agg.bound``
+     - unbounded, 3-induction
+     - ``a_read_in_time`` in ``avh_gb_agg_checks``, with L one more than the
+       longest memory wait seen so far in the run
+   * - The same at L = 4: 34 cycles
+     - ``gb.agg.bound4``
+     - unbounded, 3-induction
+     - as above
+   * - Every accepted tuple is in a stage, on a list or in flight, or leaves
+       as exactly one applied or dropped event, and an idle engine holds no
+       tuple, entry, write record or ``VALID`` (``p_tuples_once``,
+       ``p_idle_nothing_held``)
+     - ``gb.agg.prove``
+     - unbounded, 4-induction
+     - ``a_tuples_once``, ``a_idle_nothing_held`` in ``avh_gb_agg_checks``
+   * - Store cancel: no stored beat lands over a beat of a later read, and
+       the row a turn loads holds the stored image or the whole later read
+       (``p_store_current``, ``p_load_current``)
+     - ``gb.agg.prove``
+     - unbounded, 4-induction
+     - ``a_store_not_over_read``, ``a_load_one_source`` in
+       ``avh_gb_agg_turn``
+   * - A stop completes exactly three clock edges after a cycle in the stop
+       state in which the ingress, the router and every channel are idle,
+       and the stop state lasts to the completion (``p_stop_snapshot``,
+       ``p_stop_on_time``)
+     - ``gb.control.prove``
+     - unbounded, 6-induction
+     - ``a_stop_on_idle``, ``a_stop_on_time`` in ``avh_gb_control_checks``
+   * - A drain completes only three clock edges after a cycle in the drain
+       state in which the ingress, the router, every channel and the
+       collector are idle and the input is closed, and the input stays
+       closed to the completion (``p_drain_snapshot``, ``p_drain_closed``)
+     - ``gb.control.prove``
+     - unbounded, 6-induction
+     - ``a_drain_on_idle``, ``a_drain_closed`` in ``avh_gb_control_checks``
+   * - Channel around its engines: while ``idle`` is high, no record taken
+       from the scan engine is held in the record queue, no read or write
+       counted at the memory port is outstanding, and no ``VALID`` is raised
+       on the port (``p_idle_nothing_held``, ``p_idle_stages``)
+     - ``gb.channel.prove``
+     - unbounded, 3-induction
+     - ``a_idle_nothing_held`` in ``avh_gb_channel_checks``
+   * - Scan engine idle term: while ``idle`` is high, no read counted at the
+       port is outstanding and no ``VALID``, error or event is raised, and
+       an idle engine stays idle until a scan starts (``p_idle_quiet``,
+       ``p_idle_stays``)
+     - ``gb.scan.bmc``
+     - bounded, depth 20
+     - ``a_idle_quiet``, ``a_idle_stays`` in ``avh_gb_scan_checks``
+   * - Ingress empty term: while ``empty`` is high, no beat with a whole
+       lane, counted in at the stream handshake and out at the router
+       handshake, is held and no beat is offered, and no beat leaves that
+       did not enter (``p_empty_nothing_held``, ``p_no_extra``)
+     - ``gb.ingress.bmc``
+     - bounded, depth 24
+     - ``a_empty_nothing_held``, ``a_no_extra`` in ``avh_gb_ingress_checks``
+   * - Router at the group-by's configuration: every entry leaves at its own
+       channel, once and in order within the channel, nothing is held while
+       ``empty`` is high, no more than three cycles in a row pass without an
+       entry leaving while one is held and every channel is ready, and the
+       input is ready in the cycle after an empty router took nothing
+     - ``gb.router.prove``
+     - unbounded, 8-induction
+     - ``a_out_expected``, ``a_held_capacity``, ``a_empty_nothing_held`` in
+       ``avh_gb_router_checks`` and ``a_empty_idle`` in ``avh_router``.
+       Progress is proved only.
+
+The cover tasks show that the harnesses reach the behaviour they constrain.
+``gb.agg.cover`` (depth 24) reaches a completed read and write, an applied
+tuple, a store cancelled by a new read, a turn loaded from the prefetch
+buffer, all four entries valid and an idle engine after work, at steps 9 to
+23. ``gb.control.cover`` (depth 24) reaches a stop at step 10 and a drain at
+step 13, ``gb.scan.cover`` (depth 16) reaches a stop with a read outstanding, an
+idle engine after a read and a record taken, at steps 5 to 13.
+``gb.channel.cover`` (depth 8) reaches a record taken and an idle channel
+after a read, and ``gb.ingress.cover`` (depth 16) reaches two beats held and
+an empty ingress after a beat left.
+
+The proofs rest on these assumptions:
+
+- Control starts a phase, changes the owner of the channel and ends a stop
+  only while the engine is idle, and no input is presented when the owner
+  changes. The control proof checks the first of these for the drain and
+  the stop.
+- The memory returns four beats for each outstanding read, with RLAST on
+  the fourth, and a B only for a write whose address was taken.
+- In the aggregation engine proof the tuple data and the apply unit's
+  outputs are cut to free values, and only the order of results is kept.
+  A non-empty tuple list is assumed to hold a slot, which the slot
+  conservation assertion ``a_slot_conservation`` of ``avh_gb_agg_lists``
+  checks in simulation.
+- The channel proof cuts every output of the two engines to a free value,
+  as the engines have proofs of their own. The scan engine check cuts the
+  end of the bucket sequence to a free value, so it holds for a scan that
+  ends after any read.
+- The SystemVerilog front end of the proofs has no ``$onehot``, so the
+  control proof reads a copy of ``avh_gb_control.sv`` in which
+  ``formal/gb/onehot.py`` spells it out in bit operations.
+
+The aggregation engine's idle term is part of ``p_idle_nothing_held`` above
+and the router's is ``p_nothing_lost`` of the router proof. The scan engine
+and the ingress are checked to a bound only, because an unbounded run with
+``abc pdr`` had not converged after 25 minutes on either. The record
+collector has no proof and no bound checker. Its ``idle`` means that no scan
+is open or the open scan is aborting, which is what the drain needs from it,
+and it does not state that the collector holds no record.
+
+We ran each task with ``make formal-gb.<file>.<task> BUILD=<folder>`` on the
+tree that holds the retimed aggregation engine and the port mux's write
+limit, beside other jobs on a loaded machine. Every run passed. The channel
+proof first failed in induction on that tree, because its harness still let
+the memory take 64 writes while the port mux now counts at most two writes
+per entry. It passes with the memory held to that limit.
+
+.. list-table:: Group-by proof runs
+   :header-rows: 1
+
+   * - run
+     - result
+     - wall time
+   * - ``gb.agg.prove``
+     - pass
+     - 184 s
+   * - ``gb.agg.cover``
+     - pass, seven covers reached
+     - 342 s
+   * - ``gb.agg.bound``
+     - pass
+     - 58 s
+   * - ``gb.agg.bound4``
+     - pass
+     - 49 s
+   * - ``gb.control.prove``
+     - pass
+     - 7 s
+   * - ``gb.control.cover``
+     - pass, two covers reached
+     - 8 s
+   * - ``gb.router.prove``
+     - pass
+     - 104 s
+   * - ``gb.channel.prove``
+     - pass
+     - 13 s
+   * - ``gb.channel.cover``
+     - pass, two covers reached
+     - 12 s
+   * - ``gb.scan.bmc``
+     - pass to depth 20
+     - 136 s
+   * - ``gb.scan.cover``
+     - pass, three covers reached
+     - 5 s
+   * - ``gb.ingress.bmc``
+     - pass to depth 24
+     - 125 s
+   * - ``gb.ingress.cover``
+     - pass, two covers reached
+     - 5 s
 
 Running
 -------
