@@ -188,9 +188,11 @@ module avh_gb_collector
   // output leave flops, and TREADY only enables them. A stop keeps the
   // presented beat, so the aborted marker follows it, and drops a record beat
   // waiting in the skid entry, which was never presented.
-  beat_t beat_in;
-  beat_t beat_out;
-  logic  beat_push;
+  beat_t                   beat_in;
+  logic  [    StreamW-1:0] out_data_q;
+  logic  [StreamKeepW-1:0] out_keep_q;
+  logic                    out_last_q;  // reset, as TLAST must be known from reset on
+  logic                    beat_push;
   logic  beat_out_valid;
   logic  out_free;
 
@@ -230,19 +232,33 @@ module avh_gb_collector
   always_ff @(posedge clk) begin
     if (out_free) begin
       if (skid_valid_q && !skid_drop) begin
-        beat_out <= skid_q;
+        out_data_q <= skid_q.data;
+        out_keep_q <= skid_q.keep;
       end else if (beat_push) begin
-        beat_out <= beat_in;
+        out_data_q <= beat_in.data;
+        out_keep_q <= beat_in.keep;
       end
     end else if (beat_push) begin
       skid_q <= beat_in;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_last_q <= 1'b0;
+    end else if (out_free) begin
+      if (skid_valid_q && !skid_drop) begin
+        out_last_q <= skid_q.last;
+      end else if (beat_push) begin
+        out_last_q <= beat_in.last;
+      end
+    end
+  end
+
   assign m_axis_tvalid = beat_out_valid;
-  assign m_axis_tdata  = beat_out.data;
-  assign m_axis_tkeep  = beat_out.keep;
-  assign m_axis_tlast  = beat_out.last;
+  assign m_axis_tdata  = out_data_q;
+  assign m_axis_tkeep  = out_keep_q;
+  assign m_axis_tlast  = out_last_q;
 
   // TAKEN BEATS
   // The record count and the marker pulse are registered, so they follow the
