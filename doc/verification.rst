@@ -644,10 +644,11 @@ Group-by tests
 --------------
 
 ``dv/gb/gb_tb_top.sv`` drives ``avh_group_by`` with the join's memory port
-models in whole-bucket bursts. Every ID must stay below ``entries``. The
-group-by's specification sets no limit on the transactions outstanding on a
-port, so none is checked, and the peaks of reads and of writes outstanding
-on a port are printed at the end of each run.
+models in whole-bucket bursts. Every ID must stay below ``entries``. A port
+may have at most ``entries`` reads and ``2 * entries`` writes outstanding,
+and at most two writes of one ID waiting for their B responses. The peaks of
+reads and of writes outstanding on a port are printed at the end of each
+run.
 
 The tests check every counter at the end of a job and after each stop.
 ``ACCEPTED``, ``APPLIED``, ``DROPPED``, ``CREATED``, ``EMITTED``,
@@ -1232,18 +1233,16 @@ hit. An exclusion that begins with a block name and ``@`` applies to that
 block's report only, for a shared module whose logic is dead in one block.
 
 The group-by's figures come from ``make coverage ONLY='^(gb_|tb_gb_)'
-COV_BLOCKS=group_by``, which runs and merges the group-by's runs alone. Its 60
-passing Verilator runs (top-level tests and unit benches) covered 100.0% of
-the group-by's lines (2,049 of 2,049) and 100.0% of its branches (528 of 528)
-after the exclusions below, and all 48 cover points of its table were hit. The
-run took 40 minutes on two cores. Two runs of other tests failed in it
-(``gb_reset_drain`` and ``gb_reset_stop``), so the target itself failed and
-those two runs are not in the figures. The throughput runs (``perf_gb_*``)
-stay in the simulator and are not counted. In the coverage build
-``perf_gb_uniform`` alone ran for more than 21 minutes before it was stopped,
-against 11 minutes in the simulator on the same shared machine, so the three
-would lengthen the longest tasks of CI, which already takes about 65 of the 75
-minutes allowed.
+COV_BLOCKS=group_by``, which runs and merges the group-by's runs alone. Its 62
+Verilator runs (top-level tests and unit benches) all passed and covered
+100.0% of the group-by's lines (2,049 of 2,049) and 100.0% of its branches
+(528 of 528) after the exclusions below, and all 48 cover points of its table
+were hit. The run took 36 minutes on two cores, builds included. The
+throughput runs (``perf_gb_*``) stay in the simulator and are not counted. In
+the coverage build ``perf_gb_uniform`` alone ran for more than 21 minutes
+before it was stopped, against 11 minutes in the simulator on the same shared
+machine, so the three would lengthen the longest tasks of CI, which already
+takes about 65 of the 75 minutes allowed.
 
 The group-by's exclusions are:
 
