@@ -225,6 +225,14 @@ class avh_tb_hbm_port;
     end
   endfunction
 
+  // Writes of one ID taken and not yet answered
+  function int writes_of(bit [5:0] id);
+    int count;
+    count = wr_q[id].size();
+    foreach (aw_q[i]) if (aw_q[i].id == id) count++;
+    return count;
+  endfunction
+
   function bit [1023:0] read_bucket(tb_addr_t addr);
     return {mem.read_line(bucket_of(addr) + 64), mem.read_line(bucket_of(addr))};
   endfunction
@@ -300,10 +308,10 @@ class avh_tb_hbm_port;
     writes_now = int'(((aw_started > w_started) ? aw_started : w_started) - b_done);
     if (reads_now > peak_reads) peak_reads = reads_now;
     if (writes_now > peak_writes) peak_writes = writes_now;
-    if (knobs.max_outstanding != 0 && reads_now > int'(knobs.max_outstanding))
-      tb_error($sformatf("%s: %0d reads outstanding, limit %0d", name(), reads_now, knobs.max_outstanding));
-    if (knobs.max_outstanding != 0 && writes_now > int'(knobs.max_outstanding))
-      tb_error($sformatf("%s: %0d writes outstanding, limit %0d", name(), writes_now, knobs.max_outstanding));
+    if (reads_now > int'(knobs.max_reads))
+      tb_error($sformatf("%s: %0d reads outstanding, limit %0d", name(), reads_now, knobs.max_reads));
+    if (writes_now > int'(knobs.max_writes))
+      tb_error($sformatf("%s: %0d writes outstanding, limit %0d", name(), writes_now, knobs.max_writes));
 
     // AR
     if (req.ar_valid && rsp.ar_ready) begin
@@ -346,6 +354,9 @@ class avh_tb_hbm_port;
       check_ax("AW", req.aw);
       check_region("AW", req.aw.addr);
       if (knobs.bucket_bursts) check_bucket_order("AW", req.aw);
+      if (knobs.max_writes_per_id != 0 && writes_of(req.aw.id) >= int'(knobs.max_writes_per_id))
+        tb_error($sformatf("%s: write to %h with ID %0d while %0d writes with that ID wait for B, limit %0d", name(),
+                           req.aw.addr, req.aw.id, writes_of(req.aw.id), knobs.max_writes_per_id));
       aw.id = req.aw.id;
       aw.addr = req.aw.addr;
       aw.beats = knobs.bucket_bursts ? int'(req.aw.len) + 1 : 2;

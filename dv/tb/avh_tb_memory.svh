@@ -15,7 +15,9 @@ class avh_tb_mem_knobs;
   bit          bucket_bursts = 1'b0;  // 128-byte buckets in bursts of 32-byte beats, with WSTRB
   int unsigned id_limit = 64;       // IDs from 0 to id_limit - 1, with bucket_bursts
   bit          in_order = 1'b0;     // R and B picked oldest first, so that a job's timing repeats
-  int unsigned max_outstanding = TbMaxOutstanding;  // reads and writes per port, 0 for no limit
+  int unsigned max_reads = TbMaxOutstanding;   // outstanding on a port
+  int unsigned max_writes = TbMaxOutstanding;
+  int unsigned max_writes_per_id = 0;          // 0 for no limit
 
   function void set_random(int unsigned percent);
     ar_ready_pct = percent;
