@@ -57,8 +57,9 @@ class avh_gb_tb_env;
     knobs.bucket_bursts = 1'b1;
     knobs.id_limit = entries;
 
-    // The group-by's ports have no limit on transactions outstanding, only on IDs
-    knobs.max_outstanding = 0;
+    knobs.max_reads = entries;
+    knobs.max_writes = 2 * entries;
+    knobs.max_writes_per_id = 2;
     for (int c = 0; c < channels; c++) begin
       avh_tb_hbm_port port;
       port = new(c, axi_vifs[c], mem, knobs);
