@@ -552,10 +552,11 @@ class avh_gb_tb_env;
 
   // PORT COUNTERS
   // The drain ends with no VALID raised and nothing outstanding on any port, and the scan's
-  // reads come after it. On each port the idle run that spans the end of the drain therefore
-  // splits the overflow reads into hops and scan reads. The run is looked for between the last
-  // sign of the drain and the first sign of the scan. When the runs found there disagree, or
-  // none is found, the phase is undecided and the check fails.
+  // reads come after it. The end of the drain is therefore a cycle in which every port is idle
+  // at once, looked for between the last sign of the drain and the first sign of the scan. A
+  // port can go idle on its own while its engine prepares the next hop, so only cycles idle on
+  // every port count. When such cycles disagree on the overflow reads before them, or there is
+  // none, the phase is undecided and the check fails.
   function void drain_bounds(output longint lo, output longint hi);
     lo = (finish_written >= 0) ? finish_written : start_cycle;
     if (drain_seen > lo) lo = drain_seen;
@@ -569,42 +570,79 @@ class avh_gb_tb_env;
     if (hi >= 0) hi += 2;
   endfunction
 
+  // Overflow reads of a port before its idle run that holds the cycle, or -1 if busy then
+  function longint ovf_before(int c, longint cycle);
+    for (int i = ports[c].idle_runs.size() - 1; i >= 0; i--) begin
+      avh_tb_hbm_port::idle_run_t run;
+      run = ports[c].idle_runs[i];
+      if (run.first > cycle) continue;
+      if (run.last < 0 || run.last >= cycle) return longint'(run.ovf_reads);
+      return -1;
+    end
+    return -1;
+  endfunction
+
   function bit split_phases(string where);
-    longint lo;
-    longint hi;
-    bit     ok;
+    longint          lo;
+    longint          hi;
+    longint          candidates[$];
+    longint          chosen[TbMaxChannels];
+    longint          snapshot[TbMaxChannels];
+    longint          chosen_cycle;
+    bit              found;
     drain_bounds(lo, hi);
     if (hi < 0) begin
       tb_error($sformatf("%s: scan seen but no cycle bounds its start", where));
       return 0;
     end
-    ok = 1;
+
+    // A cycle idle on every port begins where one of the runs begins
+    candidates.push_back(lo);
     foreach (ports[c]) begin
-      bit              found;
-      longint unsigned snapshot;
-      found = 0;
       foreach (ports[c].idle_runs[i]) begin
-        avh_tb_hbm_port::idle_run_t run;
-        run = ports[c].idle_runs[i];
-        if ((run.last >= 0 && run.last < lo) || run.first > hi) continue;
-        if (found && run.ovf_reads != snapshot) begin
-          tb_error($sformatf("%s: port %0d has idle runs with %0d and %0d overflow reads between cycles %0d and %0d, so the end of the drain is undecided",
-                             where, c, snapshot - ovf_mark[c], run.ovf_reads - ovf_mark[c], lo, hi));
-          ok = 0;
-        end
-        if (!found) snapshot = run.ovf_reads;
-        found = 1;
+        if (ports[c].idle_runs[i].first > lo && ports[c].idle_runs[i].first <= hi)
+          candidates.push_back(ports[c].idle_runs[i].first);
       end
-      if (!found) begin
-        tb_error($sformatf("%s: port %0d never idle between cycles %0d and %0d, where the drain ended", where, c,
-                           lo, hi));
-        ok = 0;
-        snapshot = ports[c].ar_ovf_count;
-      end
-      hop_reads[c] = snapshot - ovf_mark[c];
-      scan_ovf_reads[c] = ports[c].ar_ovf_count - snapshot;
     end
-    return ok;
+
+    found = 0;
+    chosen_cycle = -1;
+    foreach (candidates[k]) begin
+      bit all_idle;
+      all_idle = 1;
+      foreach (ports[c]) begin
+        snapshot[c] = ovf_before(c, candidates[k]);
+        if (snapshot[c] < 0) begin
+          all_idle = 0;
+          break;
+        end
+      end
+      if (!all_idle) continue;
+      if (!found) begin
+        foreach (ports[c]) chosen[c] = snapshot[c];
+        chosen_cycle = candidates[k];
+        found = 1;
+        continue;
+      end
+      foreach (ports[c]) begin
+        if (snapshot[c] != chosen[c]) begin
+          tb_error($sformatf("%s: every port idle in cycles %0d and %0d, with %0d and %0d overflow reads on port %0d before them, so the end of the drain is undecided",
+                             where, chosen_cycle, candidates[k], chosen[c] - longint'(ovf_mark[c]),
+                             snapshot[c] - longint'(ovf_mark[c]), c));
+          return 0;
+        end
+      end
+    end
+    if (!found) begin
+      tb_error($sformatf("%s: no cycle between %0d and %0d with every port idle, where the drain ended", where, lo,
+                         hi));
+      return 0;
+    end
+    foreach (ports[c]) begin
+      hop_reads[c] = longint'(chosen[c]) - ovf_mark[c];
+      scan_ovf_reads[c] = ports[c].ar_ovf_count - longint'(chosen[c]);
+    end
+    return 1;
   endfunction
 
   // First read of the scan, or -1 while no port has left its drain run
