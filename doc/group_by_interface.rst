@@ -232,7 +232,7 @@ address    name               access  fields
 0x034      ``ERR_COUNT``      RO      errors after the first, modulo 2^32
 0x038      ``CONFIG_ERR``     RO      cause of the last refused command or write [3:0]
 0x03C      ``STREAM_ERRORS``  RO      lanes dropped for a mixed ``TKEEP``, saturating
-0x040      ``VERSION``        RO      major [31:16], minor [15:8], patch [7:0]; 0x00000100
+0x040      ``VERSION``        RO      major [31:16], minor [15:8], patch [7:0]; 0x00010000
 0x100+8n   ``COUNTER_LO[n]``  RO      counter ``n`` [31:0]
 0x104+8n   ``COUNTER_HI[n]``  RO      counter ``n`` [47:32]
 0x400+32c  ``TABLE_BASE_LO``  RW      table base of channel ``c`` [31:0]

@@ -187,7 +187,7 @@ package avh_gb_pkg;
 
   // REGISTER MAP (byte addresses)
   localparam logic [31:0] GbId = 32'h4156_4847;
-  localparam logic [31:0] GbVersion = 32'h0000_0100;  // major [31:16], minor [15:8], patch [7:0]
+  localparam logic [31:0] GbVersion = 32'h0001_0000;  // major [31:16], minor [15:8], patch [7:0]
   localparam logic [LiteAddrW-1:0] GbRegId = 12'h000;
   localparam logic [LiteAddrW-1:0] GbRegCapability = 12'h004;
   localparam logic [LiteAddrW-1:0] GbRegControl = 12'h008;

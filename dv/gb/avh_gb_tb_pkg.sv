@@ -6,7 +6,7 @@ package avh_gb_tb_pkg;
 
   // REGISTER VALUES
   localparam bit [31:0] GbTbIdValue = 32'h4156_4847;
-  localparam bit [31:0] GbTbVersionValue = 32'h0000_0100;
+  localparam bit [31:0] GbTbVersionValue = 32'h0001_0000;
 
   // CONTROL commands
   localparam int unsigned GbTbCmdStart = 0;

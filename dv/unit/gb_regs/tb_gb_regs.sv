@@ -340,7 +340,7 @@ module tb_gb_regs;
     check_eq("ID", data, hdr("AVH_GB_ID_VALUE"));
     read("AVH_GB_REG_VERSION", data);
     check_eq("VERSION", data, hdr("AVH_GB_VERSION_VALUE"));
-    check_eq("VERSION major", avh_gb_hdr_field(data, 7), 0);
+    check_eq("VERSION major", avh_gb_hdr_field(data, 7), 1);
     read("AVH_GB_REG_CAPABILITY", data);
     check_eq("CAPABILITY.channels", avh_gb_hdr_field(data, 1), Channels);
     check_eq("CAPABILITY.entries", avh_gb_hdr_field(data, 2), Cfg.entries);
