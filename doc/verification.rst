@@ -1241,8 +1241,8 @@ were hit. The run took 36 minutes on two cores, builds included. The
 throughput runs (``perf_gb_*``) stay in the simulator and are not counted. In
 the coverage build ``perf_gb_uniform`` alone ran for more than 21 minutes
 before it was stopped, against 11 minutes in the simulator on the same shared
-machine, so the three would lengthen the longest tasks of CI, which already
-takes about 65 of the 75 minutes allowed.
+machine, so the three would lengthen the longest tasks of CI, which is
+already over its budget on two cores.
 
 The group-by's exclusions are:
 
