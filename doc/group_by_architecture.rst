@@ -242,14 +242,17 @@ Reads wait in a four-entry queue and leave from the engine's AR register, two
 cycles after the act stage for an allocation, with ``ARLEN`` 3. Hop reads go
 first, then re-reads, then allocations, one a cycle.
 
-R is never held. Each beat goes into the macro of its position within the
-bucket, found from the entry's ``ent_beat_q``, at the entry's row in the
-cycle it is taken, so beats of different IDs interleave freely. A header of
-another epoch is written as an empty header with the job's epoch, and
-reserved header bits are written as zero. A landing beat always has its
-macro, and the turn unit reads or stores only the macros left free.
+R is never held. Each beat is taken into registers with its entry and its
+position within the bucket (from the entry's ``ent_beat_q``), and lands in
+the macro of that position at the entry's row in the next cycle, so beats of
+different IDs interleave freely. The registers keep the beat's ID off the
+turn unit's decisions in the cycle it arrives, which did not meet the clock
+at the full size. A header of another epoch is written as an empty header
+with the job's epoch, and reserved header bits are written as zero. A
+landing beat always has its macro, and the turn unit reads or stores only
+the macros left free.
 
-The bookkeeping of a beat waits a cycle in registers. With the last beat of a
+The bookkeeping of a beat waits the same cycle in registers. With the last beat of a
 read in cycle r, the entry is ready in r+2, and it is poisoned if any beat of
 the read failed.
 
@@ -353,7 +356,12 @@ relaxes the bound in this way so that one key keeps the apply unit busy.
      - t+7, the same entry on the new bucket
 
 The end of a turn is in t+3 at the earliest, and the write-back is pushed in
-that cycle.
+that cycle. The head of the apply queue is a register, loaded straight from
+the push when the queue behind it is empty. A turn that starts in the cycle
+the previous one leaves pops its first tuple in the next cycle, because the
+leave decision and the pop of the new entry's list head did not fit in one
+cycle at the full size. The table's cycles are from before that change and
+were not measured again.
 
 Apply unit
 ~~~~~~~~~~
