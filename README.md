@@ -34,7 +34,9 @@ channels work independently.
 - Optional 1 Mibit blocked Bloom prefilter (16 banks, four lookups per cycle)
   and optional probe predicate on the payload's low 32 bits.
 - Abort with drain, error capture (SLVERR, DECERR, exhausted overflow region,
-  overlong chain), 48-bit job counters and one interrupt.
+  overlong chain, a next address outside the channel's overflow region,
+  which is never read nor copied down a chain by a spill), 48-bit job
+  counters and one interrupt.
 - AXI4-Lite registers, described for software in `sw/avh_regs.h`, with the
   release number in `VERSION`.
 - Registered ports: two-entry slices on the memory and register ports, an
@@ -72,11 +74,11 @@ size (2.3 million cells) is synthesized and timed only.
 | `make formal-slow` | the probe read and freeing bounds at a memory latency of 4 (outside CI) |
 | `make formal-idle-bugs` | the engine idle proofs on copies of the engines with one idle term removed each (outside CI) |
 | `make mutants` | `make mutants-equiv`, then the one-line RTL faults of `scripts/mutants/mutants.tsv` against their tests, 31 of the join and 30 of the group-by (`ONLY=` picks faults by ID) |
-| `make mutants-equiv` | proofs that the waived mutants m18 (eqy) and m27 (SymbiYosys) equal the design |
+| `make mutants-equiv` | proofs that the waived mutants m18 (eqy), m27 (SymbiYosys) and m44 (Yosys) equal the design |
 | `make model` | Murphi models of the join's build and probe protocols and of the group-by's aggregation protocol (outside CI, needs the rumur package) |
-| `make synth` | synthesis of the default build for ASAP7 at 575 MHz, with cells and flops per unit (outside CI, about 13 GB of memory) |
-| `make pnr` | release flow at the layout size: synthesis, place and route at the slow and fast corners, sign-off checks, equivalence of the synthesized and routed netlists with the RTL, and `make gatesim` (outside CI) |
-| `make gatesim` | the synthesized layout-size netlist runs `smoke`, and the reset bench from unknown state (outside CI) |
+| `make synth` | synthesis of the join's default build and then of the group-by at full size for ASAP7 at 575 MHz, with cells, flops and macros per unit (outside CI, about 13 GB of memory; `make synth-join` and `make synth-gb` run one block) |
+| `make pnr` | release flow of the join and then of the group-by at their layout sizes: synthesis, place and route at the slow and fast corners, sign-off checks, equivalence of the synthesized and routed netlists with the RTL, and the gate-level runs (outside CI; `make pnr-join` and `make pnr-gb` run one block) |
+| `make gatesim` | the join's synthesized layout-size netlist runs `smoke`, and the reset bench from unknown state (outside CI; `make gatesim-gb` for the group-by) |
 
 `.ci/run` runs lint, elab, test with the formal proofs in the same pool,
 coverage and mutants, and prints the wall time and CPU time of each step and
@@ -95,11 +97,11 @@ and a missed target fails its test.
 | case | target | measured |
 |---|---|---|
 | build, 2^18 unique keys (`perf_build`) | >= 2.0 tuples/cycle | 2.793 |
-| probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.931 |
-| probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.928 |
-| probe, 256-tuple batches (`perf_probe_b256`) | none | 3.867 |
+| probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.928 |
+| probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.901 |
+| probe, 256-tuple batches (`perf_probe_b256`) | none | 3.863 |
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
-| probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.928 |
+| probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.926 |
 
 `make test` runs every line of `dv/tests/regress.list` once, in one of two
 simulators, with assertions on and the same `PASS` check in both:
@@ -109,7 +111,7 @@ simulators, with assertions on and the same `PASS` check in both:
 | throughput tests (`perf_*`), which keep their stated sizes | the simulator (see `tools/`) |
 | runs from random initial state (`randinit=`) | the simulator |
 | functional tests of the join's reduced build | the simulator |
-| `tb_bloom`, `tb_top_bloom`, `tb_gate_xstart`, `gb_abort_scan_stall`, `gb_stress_5`, `gb_stress_new_bucket` (`sim=poppy` in the list) | the simulator |
+| `tb_bloom`, `tb_top_bloom`, `tb_gate_xstart`, `tb_gb_gate_xstart`, `gb_abort_scan_stall`, `gb_stress_5`, `gb_stress_new_bucket` (`sim=poppy` in the list) | the simulator |
 | every other test: the join's default build, the group-by's top-level tests and the unit testbenches | Verilator with line and branch coverage |
 
 A run in Verilator counts both as a test and for `make coverage`, so no test
@@ -136,36 +138,40 @@ edited file always compiles afresh, unchanged sources are not compiled again,
 and older folders are removed at the start of the run. The Verilator builds
 share their runtime objects through ccache. Each line gives the wall and CPU
 time of its task, and the run ends with the CPU time by kind (simulator,
-Verilator builds, Verilator runs, proofs). About two thirds of a top-level
-test's simulation time goes to the RTL's concurrent assertions.
+Verilator builds, Verilator runs, proofs). Mutant runs stop at a test's
+first error. The RTL's concurrent assertions were rewritten where they cost
+most (per-entry checks with a previous-cycle value became vector checks on
+flops, and all-pairs checks compare only the entries that changed), which
+cut the join's per-cycle assertion calls in Verilator from 24,019 to 9,171
+and the group-by's from 15,221 to about 9,100, and roughly halved the join's
+longest Verilator runs. In the simulator the assertions still take most of a
+top-level run's time.
 
-The last `.ci/run` on a clean clone, with both blocks, ran on this 8-core
-machine beside two other simulation jobs. `make test` passed 190 runs in
-2,229 s with eight jobs (12,627 s of CPU time). One of them was the listed
-`gb_stress_5`, whose engine fault was fixed in the next commit and which
-passes in the group-by's later `make test` run. `make -j2 formal` passed
-beside it in 1,504 s, lint took 85 s, elab 6 s and `make mutants` 349 s.
-`make coverage` failed in that run after 878 s: an assertion of the shared
-channel descriptor module, which compares a register with its value in the
-previous cycle, fired under Verilator in most runs while passing in the
-simulator. It now keeps the previous cycle in flops of its own, and
-`make coverage` was rerun alone on a clean clone as given below. The run
-took 3,547 s (59 minutes) with the failed coverage step, or about 65
-minutes with the coverage time of the rerun. This is under the 75 minutes
-allowed for both blocks, and the aim of half an hour is not reached.
+A run of `.ci/run` on a clean clone restricted to two cores with
+`taskset -c 0,1` (so `make test` ran two jobs), while other jobs loaded the
+remaining six cores of this machine, cannot finish within the 100 minutes
+allowed on two cores. Lint passed in 311 s (552 s of CPU time) and elab in
+8 s. After 92 minutes in all, `make test` had finished 78 of its tasks,
+the longest first (66 test runs, 10 proofs and 2 Verilator builds, none
+failing), using 9,883 s of CPU time, with most of the proofs and short
+tests, `make coverage` and `make mutants` still to run. The throughput figures of both blocks above
+come from that run. An estimate from the recorded CPU time of every task puts
+the whole of `.ci/run` at about 13,700 s of CPU time on a loaded machine,
+against a budget of 12,000 s, as listed in the known issues. The last
+complete run, on eight cores shared with other jobs and before the
+group-by's sign-off steps joined it, took about 65 minutes.
 
 Coverage from `make coverage`: 99.8% of RTL lines and 98.7% of RTL
 branches (Verilator's line and if/else arm points) over the join's
 functional top-level and unit tests, with assertion code and one constant
 function excluded as listed in `dv/coverage_waivers.txt`. All 62 cover
 points of the test plan are hit. The last run, alone on a clean clone of
-the final tree, passed in 1,228 s (builds 785 s, runs 436 s). The group-by
-is not in it yet.
+the final tree, passed in 1,228 s (builds 785 s, runs 436 s). The group-by's
+figures are given in its own section below.
 
 Mutants from `make mutants`: of the join's 31, 29 are killed and 2 waived
-with their reasons in the table. In the last `.ci/run` the whole table (61
-rows with the group-by's) gave 57 killed and 4 waived in 155 s with eight
-jobs. `make mutants-equiv` proves both of the join's waived mutants equal to
+with their reasons in the table (rerun after the table's lines were moved
+to the current RTL, 182 s on two cores). `make mutants-equiv` proves both of the join's waived mutants equal to
 the design (193 s in that run): m18 with eqy, and m27 with SymbiYosys under
 the control contract of the engine proofs, as listed below.
 
@@ -265,10 +271,11 @@ The repository holds a second block, the hash group-by aggregation engine
 tuples, read as a 64-bit group key and a 64-bit value, aggregates them into a
 table of groups held in the memory behind its 16 AXI4 ports, and then scans
 the table and streams one 32-byte record per group, two per beat, followed by
-an end marker. It is at release 0.1 (`VERSION` 0x00000100): it runs end to end
-with every feature of its specification, and its sign-off steps (coverage,
-proofs, mutants, synthesis and layout) are still to come, as listed in the
-known issues.
+an end marker. It is at release 1.0 (`VERSION` 0x00010000, named in
+`sw/avh_gb_regs.h`): it runs end to end with every feature of its
+specification and has been through coverage, proofs, mutants, synthesis and
+layout, with the full-size clock miss and the other gaps in the known
+issues.
 
 ```
  s_axis 512b -> ingress + hash -> router -+-> channel 0 -> m_axi[0]
@@ -305,12 +312,16 @@ Features:
 
 The microarchitecture as built is described in `doc/group_by_architecture.rst`.
 The specification is `doc/group_by_interface.rst`. The review findings G1 to
-G5 are in `doc/design_review.rst`, and the Murphi model of the aggregation
-engine's protocol is described in `model/README.rst`.
+G5 of the plan and G6 to G12 of the code review are in
+`doc/design_review.rst`, and the Murphi model of the aggregation engine's
+protocol is described in `model/README.rst`.
 
-`make lint`, `make elab` and `make test` cover the group-by's default build
-(`avh_gb_pkg::GbCfgDefault`, 16 channels, 64 entries, 128 tuple slots) beside
-the join's two builds, and `make model` runs its model beside the join's.
+`make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
+`make mutants` cover the group-by's default build (`avh_gb_pkg::GbCfgDefault`,
+16 channels, 64 entries, 128 tuple slots) beside the join's two builds, and
+`make model` runs its model beside the join's. `make synth` synthesizes it at
+full size after the join (`make synth-gb` alone), and `make pnr` lays it out
+at its layout size after the join (`make pnr-gb` alone).
 
 ### Group-by results
 
@@ -322,14 +333,14 @@ A missed target fails its test.
 
 | case | target | measured | W beats per tuple |
 |---|---|---|---|
-| 2^18 distinct uniform keys, each 4 times (`perf_gb_uniform`) | >= 2.0 tuples/cycle | 2.654 | 1.360 |
-| scan of that table (`perf_gb_uniform`) | >= 1.8 records/cycle | 1.996 | |
-| Zipf 1.0 over 2^18 keys, 2^19 tuples (`perf_gb_zipf`) | >= 1.5 tuples/cycle | 3.455 | 0.905 |
+| 2^18 distinct uniform keys, each 4 times (`perf_gb_uniform`) | >= 2.0 tuples/cycle | 2.627 | 1.360 |
+| scan of that table (`perf_gb_uniform`) | >= 1.8 records/cycle | 1.995 | |
+| Zipf 1.0 over 2^18 keys, 2^19 tuples (`perf_gb_zipf`) | >= 1.5 tuples/cycle | 3.408 | 0.901 |
 | every tuple one key, 2^18 tuples (`perf_gb_one_key`) | >= 0.9 tuples/cycle | 0.979 | 0.004 |
 
-The figures are from one `make test` run of the group-by's tests on the
-final RTL, in which all 62 of its runs passed. A uniform tuple mostly creates a group, so
-its write carries the header and the group's slot (up to four beats with the
+The figures are from `make test` in the two-core `.ci/run` on a clean clone
+described above, on the tree before the record collector's `TLAST` register
+was added. A uniform tuple mostly creates a group, so its write carries the header and the group's slot (up to four beats with the
 strobes of the beats between them clear).
 
 Verification of the block:
@@ -345,26 +356,105 @@ Verification of the block:
   times, every key in one channel, a chain of 34 or more buckets, rescan,
   registers, every refused start, an exhausted overflow region, read and
   write errors, abort in the aggregate phase and in the scan with the sink
-  stalled and 64 reads outstanding, resets in mid-aggregate and mid-scan
-  each with a register access right after, finish mid-batch, the review
-  cases G1 to G4, and random stress jobs with random stops, errors and
-  resets. Two of them start the block from random state.
+  stalled and 64 reads outstanding, resets in mid-aggregate, in the drain,
+  in mid-scan and while a stop finishes, each with a register access and a
+  new job right after, finish mid-batch, one read error at each offset from
+  0 to 48 cycles before the end marker, next pointers below, past and
+  misaligned in the overflow region, the review cases G1 to G4, and random
+  stress jobs with random stops, errors and resets. Two of them start the
+  block from random state. `BUCKET_READS`, `BUCKET_WRITES` and `CHAIN_HOPS`
+  are checked exactly against the memory model's own counts.
 - Unit testbenches for the aggregation engine (random traffic, functions,
   hot key, G1 to G3, exhausted overflow, errors, stop, and one sweep for
   each counterexample of the Murphi model), the apply unit, the scan engine,
   the collector, control and the register header.
 
-Mutants of the group-by: 30 rows (m42 to m71) were drawn by the script
-across its units, half in control logic, and committed with their catching
-tests before the first run. In that run 22 were killed and 8 survived. Six of
-the survivors are now killed by new checks (a scan engine's `done` out of
-reset, both ends of the `log2_buckets` range, a looped chain in memory, an
-unmapped register above the job registers, an assertion that no group-by
-tuple carries the join's filter flag) or by the overflow test, whose stop
-reaches the changed line. Two are waived as equivalent, m44 with a Yosys
-induction run by hand and m64 on an argument only, as listed in the known
-issues. `make mutants` runs the rows of both blocks and allows two waived
-rows per block.
+Synthesis from `make synth-gb` (full size, ASAP7 slow corner, 1739 ps,
+before placement, ideal clock, 36 minutes with three threads and 10.5 GB):
+1,899,394 cells, 424,414 flops and 112 macros (64 fakeram7_64x256 bucket
+RAMs, 48 fakeregfile_128x64 for the tuple lists and write records). The
+worst setup slack is -352.7 ps (total -2,637.7 ns), missed as listed below.
+No storage array over 4,096 bits is built from flops. The run was on the
+tree with the timing changes of the aggregation engine, before the
+collector's `TLAST` register and the port mux's write limit were added.
+
+| unit | cells | flops | macros |
+|---|---|---|---|
+| reset synchronizer | 4 | 2 | 0 |
+| hash mix (4 lanes) | 13,140 | 2,150 | 0 |
+| ingress | 19,790 | 6,810 | 0 |
+| router | 177,055 | 44,214 | 0 |
+| 16 aggregation engines (entry table, reads, queues) | 563,872 | 117,169 | 0 |
+| 16 tuple lists | 322,164 | 54,384 | 32 |
+| 16 aggregation turns | 82,672 | 30,016 | 0 |
+| 16 apply units | 79,118 | 14,400 | 0 |
+| 16 write units | 105,544 | 23,616 | 16 |
+| 16 scan engines | 174,283 | 47,570 | 0 |
+| 16 record queues | 179,138 | 57,568 | 0 |
+| 16 port muxes | 2,051 | 383 | 0 |
+| 16 bucket RAMs | 44,276 | 0 | 64 |
+| 16 channel port slices and glue | 81,828 | 20,576 | 0 |
+| collector | 37,682 | 1,116 | 0 |
+| control | 4,754 | 968 | 0 |
+| registers | 6,993 | 2,051 | 0 |
+| counters | 5,030 | 1,421 | 0 |
+
+Logic is counted with the flop or macro it feeds.
+
+Layout from `make pnr-gb` (layout size `GbCfgLayout`, two channels, the
+join's flow, config style and constraints, 1739 ps at both corners, four
+cores, 29 minutes for the layout beside other jobs, on a clean clone of the
+tree before the release's `VERSION` value):
+
+| figure | value |
+|---|---|
+| cells after synthesis | 314,939 (84,224 flops, no macros at this size) |
+| cells after layout | 346,878 without fill, tap and decap cells |
+| die, utilization | 349.8 x 349.8 um, 42.3% |
+| unrouted nets, router DRC violations | 0, 0 |
+| slow corner (WC) setup / hold slack | +173.0 ps / +25.5 ps |
+| fast corner (BC) setup / hold slack | +574.7 ps / +18.7 ps |
+| synthesized netlist against the RTL | equivalent (top and reset synchronizer) |
+| routed netlist against the synthesized one | equivalent |
+
+Gate-level runs of `make pnr-gb` (its `make gatesim-gb` step): the
+layout-size netlist passes `smoke` (4,565 cycles), and from unknown state
+every control output is known in reset and for 200 cycles after release.
+The synthesis step of this flow reported -98.9 ps before layout with an
+ideal clock, on the aggregation engine's read queue from the turn unit's hot
+entry register. Layout buffers it and meets the clock at both corners.
+
+Coverage from `make coverage ONLY='^(gb_|tb_gb_)' COV_BLOCKS=group_by`
+(the group-by's 62 Verilator runs, top-level tests and unit benches): 100.0%
+of lines (2,049 of 2,049) and 100.0% of branches (528 of 528) after the
+exclusions in `dv/coverage_waivers.txt`, each with its reason, and all 48
+cover points of the test plan hit. The throughput runs stay in the
+simulator and are not counted.
+
+Formal from `make formal` (SymbiYosys, two channels and four entries), each
+proof unbounded unless a depth is given:
+
+- never two entries for one home bucket, each response ID freeing exactly
+  one entry, every accepted tuple applied, waiting or dropped once, and the
+  store cancel rule (`gb.agg.prove`)
+- every read completing within 18 cycles at a memory latency of at most 2
+  and 34 at 4 (`gb.agg.bound`, `gb.agg.bound4`)
+- a drain or stop completing only on the idle terms of every unit
+  (`gb.control.prove`), with the channel's idle term proved and the scan
+  engine's and ingress's to depths 20 and 24
+- the join's router proof at the group-by's configuration (`gb.router.prove`)
+
+Each property is also a concurrent assertion in the RTL or in a checker
+bound into every group-by simulation. The table of properties, tasks,
+depths and times is in `doc/verification.rst`.
+
+Mutants from `make mutants`: the group-by's 30 rows (m42 to m72, m54 left
+the table when its line was removed) were drawn by the script across its
+units, half in control logic, and committed with their catching tests
+before the first run. In the last run 28 are killed by their named tests
+and 2 are waived: m44 is proved equal to the design by `make mutants-equiv`
+(a Yosys equivalence of the aggregation engine with the mutated flop left
+unmatched), and m64 on an argument only, as listed in the known issues.
 
 ## Known issues
 
@@ -478,13 +568,20 @@ rows per block.
   cycles, and a table of very few buckets with long chains walks about one
   bucket read per chain at a time (0.05 tuples per cycle for 4 buckets per
   channel and 768 duplicate keys in `stress_random`).
-- `.ci/run` does not reach half an hour. With both blocks its last run took
-  59 minutes with a coverage step that failed early, about 65 minutes with
-  the coverage step's time from its rerun, on eight cores shared with other
-  simulation jobs. `make test` (2,229 s, 190 runs) is the long step, with the
-  formal proofs beside it (1,504 s), then `make coverage` (1,228 s). About
-  two thirds of a top-level test's time goes to the RTL's concurrent
-  assertions, which stay on in every run.
+- `.ci/run` misses its budget: at most 12,000 s of CPU time and under 100
+  minutes on two cores. A clean-clone run restricted to two cores had not
+  finished `make test` after 92 minutes (78 tasks done, 9,883 s of CPU
+  time), and the estimate for the whole run is about 13,700 s of CPU time.
+  Two rounds of work went into it: each functional test runs once, in the
+  coverage build where it counts for coverage, the proofs share the test
+  pool, and the costliest assertions were rewritten into cheaper forms that
+  catch the same planted faults, the coverage builds compile Verilator's
+  runtime at -O2 and the aggregation engine bench at -O0, and mutant runs
+  stop at the first error. The largest costs left are the simulator's
+  assertion evaluation in the top-level runs (about 80% of a join top-level
+  run), the Verilator builds (about 2,600 s), the proofs (about 2,200 s) and
+  the group-by's throughput runs (`perf_gb_uniform` alone about 770 s).
+  Nothing has left `.ci/run`.
 - The throughput tests do not run under Verilator, so coverage counts the functional tests only. With the coverage build each takes 200 to 460 s of CPU time, which would add about five minutes to `make coverage` on eight cores (single runs, measured apart from the target).
 - Several top-level tests assume the shipped 16 channels (`interleave64`,
   `registers`, `bloom_stale`). At the layout size only `smoke`,
@@ -492,17 +589,34 @@ rows per block.
 
 ### Group-by engine
 
-- The block is not yet signed off. `make coverage` and `make formal` do not
-  cover it, and it has not been through `make synth` or `make pnr`. Its
-  layout size (`GbCfgLayout`) and formal size (`GbCfgFormal`) are defined in
-  its package but not yet used by a flow. The timing paths named in its plan
-  (the 72-bit accumulate, the key compares with slot select, the 64-entry tag
-  compare, the collector's pick straight from the 16 record queues, and the
-  register read mux) have not been timed. The apply unit alone was
-  synthesized once by hand at the slow corner and met 1739 ps.
-- `.ci/run` now runs the group-by's tests beside the join's, in about 65
-  minutes on this machine (see the CI time above), which stays above the
-  half-hour aim of the requirements.
+- The full-size group-by misses the clock before placement by -352.7 ps
+  (total -2,637.7 ns, `make synth-gb`). The path is the running entry's list
+  pop in the tuple lists: the entry register, the 64-way head select, the
+  128-way link select and the 64 list-head registers. Two rounds of RTL
+  changes were made (read beats landing from registers with a registered
+  apply queue head, the first pop of a back-to-back turn a cycle later, and
+  both list tails selected apart), which brought the worst slack from
+  -452.2 ps to -352.7 ps. The next step would keep the running entry's list
+  head and its successor in registers. The layout size meets the clock at
+  both corners.
+- The record collector's idle term has no proof and no checker of its own.
+  Its `idle` says only that no scan is open or that the open scan is
+  aborting. The scan engine's and the ingress's idle terms are proved to
+  depths 20 and 24 only, since unbounded runs had not converged after 25
+  minutes, and the scan engine proof cuts the end of the bucket sequence to
+  a free value. The response ID properties are proved on the engine's
+  queues, and their simulation checks count at the port.
+- The group-by control proof reads a copy of the control RTL in which
+  `$onehot` is written out, because the proofs' SystemVerilog reader lacks
+  it. The copy is made at run time by `formal/gb/onehot.py`.
+- Mutant m64 is waived on an argument only: with the flag forced on, a
+  commit writes the link of the pass list's tail slot although the
+  next-pass list is empty, and no list reads a tail slot's link before an
+  append writes it again. A PDR proof did not finish in 20 minutes.
+- One coverage exclusion rests on reasoning, not on a proof: a commit that
+  finds both tuple lists of its entry in use, which the turn limit rules
+  out. The coverage figures were measured on the tree before the record
+  collector's `TLAST` register was added.
 - The RTL departs from two choices of the Murphi model (*Protocol models*,
   section *Aggregation engine*). When the overflow region is exhausted, the
   RTL poisons the entry and drops the rest of its pass, where the model keeps
@@ -512,28 +626,13 @@ rows per block.
   write response.
 - A stop can leave the last overflow bucket of a chain linked and empty, as
   the specification allows. The scan skips it.
-- The next-bucket address read from a bucket header is not checked against
-  the channel's regions. A corrupt chain that carries the job's epoch (a
-  region reused with an epoch without being zeroed first) can lead a read
-  outside the channel's regions before the chain error stops the job.
 - A turn of the aggregation engine ends at the turn limit (32) only while
   other work waits. A turn alone runs up to 255 updates, which the one-key
   target needs.
-- An error reported by a channel in the last cycles before the end marker is
-  formed can be missing from the marker's error flag, although it is
-  captured in `ERR_INFO` and stops the job.
-- The scan engine presents each record from its bucket RAM's read port and
-  does not read that RAM again until the record is taken. This relies on the
-  RAM macro holding its read data through write cycles, as the macro model
-  does.
-- The aggregation engine cancels a pending background store of an image
-  when a read is queued for the same RAM row. This rests on an argument in
-  the RTL's comments and on the tests, not on a proof.
-- Test gaps: the `BUCKET_READS`, `BUCKET_WRITES`, `MERGED`, `CHAIN_HOPS` and
-  `BUSY_CYCLES` counters are checked against bounds only, the memory model's
-  read-after-write check sees a write only once its address has been taken,
-  no test resets the block in the drain or in a stop, and the drain's end is
-  timed by polling `STATUS` (within about five cycles).
+- Test gaps: the memory model's read-after-write check sees a write only
+  once its address has been taken, and the end of the drain is found from
+  the idle periods logged by the port models between the last sign of the
+  drain and the first sign of the scan, with `STATUS` polled in between.
 - Parts of the group-by's control and register units still repeat the
   join's code in shape (the CSR read pipelines, which differ in how a
   counter's high half is read, the event sum tree of the counters, and the
