@@ -327,10 +327,12 @@ result queue. With ``next_valid`` set the entry reads the next bucket with the
 same ID and keeps its list. The next address is compared with the registered
 overflow bounds as the pass's last probe leaves the compare stage, and the
 result is registered with the chain decision, so a bad address becomes a
-chain error and never reaches the entry table. The bucket image stays at the
-RAM output for the whole pass, so the walk holds ``RREADY`` low while a later
-cycle of the pass still compares with it, because a write to the one-port
-macro replaces its read data. At the chain end semi and anti records are
+chain error and never reaches the entry table. A write to the one-port macro
+replaces its read data, so the walk compares the first probe of a pass with the
+RAM output and copies the bucket image into flops in that cycle; later probes
+of the pass compare with the copy. Read beats therefore land in every cycle but
+the image read, and the read completion bound of the formal proofs does not
+depend on the length of a pass. At the chain end semi and anti records are
 written from each probe's matched flag and the entry is freed. Probes marked
 absent by the Bloom filter take no entry. In an anti join their records share
 the engine's output with the walk. The two sides take turns while both wait, so a

@@ -385,8 +385,10 @@ checks of the top-level scoreboard were tightened with them (G11).
      - The scan keeps the header's slot count and a record not taken at
        once in flops. The RAM models of both blocks now replace the read
        data with random data in every write cycle, and the probe walk of
-       the join holds its read beats while a pass still compares with the
-       bucket image, for the same reason.
+       the join copies the bucket image into flops in the first compare
+       cycle of a pass, for the same reason. (Holding the read beats for the
+       whole pass instead broke the read completion bound of the probe
+       proof, whose ``bound`` task failed on it.)
      - ``tb_gb_scan_engine``, ``tb_gb_scan_randinit``, ``gb_random_*``,
        ``gb_random_randinit``, and every test of both blocks under the
        strict RAM models

@@ -176,7 +176,6 @@ module avh_probe_engine
   logic                         walk_valid;
   logic        [    TupleW-1:0] walk_data;
   logic                         walk_busy;
-  logic                         image_busy;
   logic                         chain_bad;
   logic        [  AxiAddrW-1:0] chain_bad_addr;
   logic                         token_valid;
@@ -442,7 +441,6 @@ module avh_probe_engine
       .bram_read     (bram_read),
       .bram_entry    (bram_entry),
       .bram_rdata    (bram_rdata),
-      .image_busy    (image_busy),
       .chain_entry   (chain_entry),
       .limit_entry   (limit_entry),
       .chain_at_limit(chain_at_limit),
@@ -570,9 +568,8 @@ module avh_probe_engine
     axi_req.ar.size         = AxiSize32;
     axi_req.ar.burst        = AxiBurstIncr;
     axi_req.ar_valid        = ar_valid;
-    // Read beats are held while the walk reads a bucket image or compares
-    // with it, because a write replaces the macro's read data
-    axi_req.r_ready         = active && !bram_read && !image_busy;
+    // Read beats are held only while the walk reads a bucket image
+    axi_req.r_ready         = active && !bram_read;
   end
 
   // Read beats land by ID, beat 0 in half 0 and beat 1 in half 1
@@ -738,9 +735,6 @@ module avh_probe_engine
   assert property (@(posedge clk) disable iff (!rst_n) halted_q |-> drop);
   a_skid_behind_s1 :
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> s1_valid_q);
-  a_image_not_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    image_busy |-> !(bram_req[0].en && bram_req[0].we) && !(bram_req[1].en && bram_req[1].we));
   a_skid_on_stall :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_valid && in_ready && !drop && s1_valid_q && !s1_go |=> skid_valid_q);

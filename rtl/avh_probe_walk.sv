@@ -32,7 +32,6 @@ module avh_probe_walk
     output logic                bram_read,
     output logic [    EntW-1:0] bram_entry,
     input  logic [AxiDataW-1:0] bram_rdata[BucketBeats],
-    output logic                image_busy,               // no bucket RAM write may land
 
     // Chain decisions. The hop count of a pass's entry is looked up at
     // dispatch, since it changes only after the pass.
@@ -102,19 +101,18 @@ module avh_probe_walk
 
   // DISPATCH
   // A held compare stage re-reads its own tuple, so the RAM output stays valid
-  // without a hold register. The bucket image is read once per pass and a
-  // write to the one-port RAM replaces its read data, so image_busy holds the
-  // read beats while a later cycle of the pass still compares. It is taken
-  // from the stage flops and counts a busy emit stage as stalled, to keep the
-  // result stream off RREADY. A pass starts only with the compare stage empty,
-  // so the image read comes from registers too.
+  // without a hold register. The bucket image is read once per pass. A write
+  // to the one-port RAM replaces its read data, so the image is taken from the
+  // RAM output in the first compare cycle of the pass and from its copy in
+  // flops after it, and read beats land in any cycle but the image read. A
+  // pass starts only with the compare stage empty, so the image read comes
+  // from registers too.
   assign c_take      = !c_valid_q || e_take;
   assign bram_read   = d_valid_q && d_first_q && !c_valid_q && !drop;
   assign d_issue     = bram_read || (d_valid_q && !d_first_q && c_take && !drop);
   assign d_pass_end  = d_issue && list_last;
   assign d_load      = !drop && land_valid && (!d_valid_q || d_pass_end);
   assign land_pop    = d_load;
-  assign image_busy  = (d_valid_q && !d_first_q) || (c_valid_q && (!c_last_q || e_valid_q));
 
   assign list_slot   = d_slot_q;
   assign tuple_re    = d_issue || (c_valid_q && !c_take && !drop);
@@ -154,7 +152,25 @@ module avh_probe_walk
   logic        [MaskW-1:0] match;
   logic                    next_outside;  // next address outside the overflow region
 
-  assign bucket     = {bram_rdata[1], bram_rdata[0]};
+  // Bucket image: the RAM output in the cycle after its read, then the copy
+  logic        image_fresh_q;
+  avh_bucket_t image_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_fresh_q <= 1'b0;
+    end else begin
+      image_fresh_q <= bram_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (image_fresh_q) begin
+      image_q <= {bram_rdata[1], bram_rdata[0]};
+    end
+  end
+
+  assign bucket     = image_fresh_q ? {bram_rdata[1], bram_rdata[0]} : image_q;
   assign epoch_ok   = (bucket.hdr.epoch == epoch);
   assign live_count = epoch_ok ? bucket.hdr.count : 2'd0;
   assign next_ok    = epoch_ok && bucket.hdr.next_valid;
