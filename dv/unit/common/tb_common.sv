@@ -443,7 +443,7 @@ module tb_common;
     int unsigned checks = 0;
     for (int unsigned i = 0; i < Cycles; i++) begin
       @(negedge clk);
-      // A read result holds until the next read
+      // A read result holds until the next access, since a write cycle replaces a macro's read data
       if (wide_check && wide_rdata !== wide_expect) fail("ram 64x256 read");
       if (narrow_check && narrow_rdata !== narrow_expect) fail("ram 1024x64 read");
       if (small_check && small_rdata !== small_expect) fail("ram 16x40 read");
@@ -460,19 +460,28 @@ module tb_common;
       small_addr   = small_addr_t'($urandom);
       small_wdata  = SmallWidth'({$urandom, $urandom});
       @(posedge clk);
-      if (wide_en && wide_we) wide_model[wide_addr] = wide_wdata;
+      if (wide_en && wide_we) begin
+        wide_model[wide_addr] = wide_wdata;
+        wide_check = 0;
+      end
       if (wide_en && !wide_we) begin
         wide_check = wide_model.exists(wide_addr);
         if (wide_check) wide_expect = wide_model[wide_addr];
         checks += 32'(wide_check);
       end
-      if (narrow_en && narrow_we) narrow_model[narrow_addr] = narrow_wdata;
+      if (narrow_en && narrow_we) begin
+        narrow_model[narrow_addr] = narrow_wdata;
+        narrow_check = 0;
+      end
       if (narrow_en && !narrow_we) begin
         narrow_check = narrow_model.exists(narrow_addr);
         if (narrow_check) narrow_expect = narrow_model[narrow_addr];
         checks += 32'(narrow_check);
       end
-      if (small_en && small_we) small_model[small_addr] = small_wdata;
+      if (small_en && small_we) begin
+        small_model[small_addr] = small_wdata;
+        small_check = 0;
+      end
       if (small_en && !small_we) begin
         small_check = small_model.exists(small_addr);
         if (small_check) small_expect = small_model[small_addr];
