@@ -23,7 +23,7 @@ include tools/gatesim.mk
 include dv/coverage.mk
 include scripts/mutants/mutants.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-quick ci
+.PHONY: all lint lint-verilator lint-slang elab test test-quick perf-extra ci
 
 all: lint elab test
 
@@ -129,5 +129,10 @@ test:
 test-quick:
 	@mkdir -p $(BUILD)/test
 	$(REGRESS) --only '$(ONLY)'
+
+# Throughput runs without a target, outside CI
+perf-extra:
+	@mkdir -p $(BUILD)/test
+	$(subst dv/tests/regress.list,dv/tests/extra.list,$(REGRESS))
 
 ci: lint elab test

@@ -489,7 +489,9 @@ MET|MISSED``, from the difference of ``BUCKET_READS`` across the probe phase
 (the counters run on through the ``probe`` command). A missed target fails
 the test with an error that gives the figure and the target, after the
 results have been checked against the model. ``perf_probe_b256`` and
-``perf_probe_bloom`` have no target and only print their figure.
+``perf_probe_bloom`` have no target and only print their figure. They are
+listed in ``dv/tests/extra.list`` and run with ``make perf-extra``, outside
+CI, to keep CI within its time.
 
 The Bloom and predicate tests read ``CAPABILITY`` first. In a build without
 the unit they print ``SKIP <name>`` with the register value and pass, so the

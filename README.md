@@ -67,6 +67,7 @@ size (2.3 million cells) is synthesized and timed only.
 | command | what it runs |
 |---|---|
 | `make test` | unit and top-level tests of the join's two builds and of the group-by, including the throughput runs, in the simulator and in the coverage builds (the test command of CI) |
+| `make perf-extra` | the join's two throughput runs without a target (`perf_probe_b256`, `perf_probe_bloom`) from `dv/tests/extra.list` (outside CI) |
 | `make lint` | Verilator `-Wall` and slang on the join's two builds and on the group-by |
 | `make elab` | synthesis read of the join's two builds and of the group-by: no latch, loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage of each block from the runs of `make test` in Verilator, running any that is missing |
@@ -91,7 +92,8 @@ Throughput is tuples divided by cycles from the first beat accepted to the
 last end marker of the phase. The runs use the memory model with latency drawn
 from 100 to 200 cycles per transaction, always-ready memory channels, an
 always-valid source and an always-ready sink, 2^14 buckets per channel and
-batches of 4,096 tuples. All figures come from `make test` (default build),
+batches of 4,096 tuples. All figures come from `make test` (default build), except the two
+runs without a target, which come from `make perf-extra`,
 and a missed target fails its test.
 
 | case | target | measured |
@@ -99,9 +101,9 @@ and a missed target fails its test.
 | build, 2^18 unique keys (`perf_build`) | >= 2.0 tuples/cycle | 2.793 |
 | probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.928 |
 | probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.901 |
-| probe, 256-tuple batches (`perf_probe_b256`) | none | 3.863 |
+| probe, 256-tuple batches (`perf_probe_b256`, `make perf-extra`) | none | 3.863 |
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
-| probe with the Bloom filter on (`perf_probe_bloom`) | none | 3.926 |
+| probe with the Bloom filter on (`perf_probe_bloom`, `make perf-extra`) | none | 3.926 |
 
 `make test` runs every line of `dv/tests/regress.list` once, in one of two
 simulators, with assertions on and the same `PASS` check in both:
