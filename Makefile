@@ -53,6 +53,27 @@ $(LINT_SLANG): lint-slang-%:
 	@slang --top $* -F $(RTL_F) -F $(SIM_MODELS_F) --error-limit=0 >$(BUILD)/lint/slang-$*.log 2>&1; \
 	status=$$?; echo "slang $*"; cat $(BUILD)/lint/slang-$*.log; exit $$status
 
+# The radix partitioner has its package only, checked on its own
+RP_PKG := rtl/avh_pkg.sv rtl/avh_rp_pkg.sv
+
+.PHONY: lint-verilator-rp-pkg lint-slang-rp-pkg
+
+lint-verilator: lint-verilator-rp-pkg
+
+lint-slang: lint-slang-rp-pkg
+
+lint-verilator-rp-pkg:
+	@mkdir -p $(BUILD)/lint
+	@verilator --lint-only -Wall -Wno-fatal rtl/avh_lint.vlt $(RP_PKG) >$(BUILD)/lint/rp-pkg.log 2>&1; \
+	status=$$?; echo "verilator lint avh_rp_pkg"; cat $(BUILD)/lint/rp-pkg.log; \
+	if [ $$status -ne 0 ] || grep -qE '%(Warning|Error)' $(BUILD)/lint/rp-pkg.log; then exit 1; fi
+
+lint-slang-rp-pkg:
+	@mkdir -p $(BUILD)/lint
+	@slang -Wno-missing-top --error-limit=0 $(RP_PKG) >$(BUILD)/lint/slang-rp-pkg.log 2>&1; \
+	status=$$?; echo "slang avh_rp_pkg"; cat $(BUILD)/lint/slang-rp-pkg.log; \
+	if [ $$status -ne 0 ] || grep -qE ': (warning|error):' $(BUILD)/lint/slang-rp-pkg.log; then exit 1; fi
+
 # ELABORATION CHECK (latches, loops, undriven and multiply driven nets)
 elab:
 	@mkdir -p $(BUILD)/elab
