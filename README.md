@@ -2,7 +2,9 @@
 
 Release 1.0 (`VERSION` register 0x00010000). The known issues at the end
 say what it still misses. The repository also holds the first companion
-block, the group-by aggregation engine, described under "Group-by engine".
+block, the group-by aggregation engine, described under "Group-by engine",
+and the specification of the second, the radix partitioner, described under
+"Radix partitioner".
 
 Artvin-HJ is an in-memory hash join engine for 64-bit keys. It takes 16-byte
 (key, payload) tuples four per cycle on an AXI4-Stream input, keeps its hash
@@ -457,6 +459,18 @@ before the first run. In the last run 28 are killed by their named tests
 and 2 are waived: m44 is proved equal to the design by `make mutants-equiv`
 (a Yosys equivalence of the aggregation engine with the mutated flop left
 unmatched), and m64 on an argument only, as listed in the known issues.
+
+## Radix partitioner
+
+The second companion block, the radix partitioner `avh_radix_partition`,
+splits a tuple stream into up to 1,024 partitions by bits of a seeded hash of
+the key and writes each partition as a chain of 16 KiB pages, first to a page
+pool striped over the 16 HBM ports and then to a spill pool in host memory,
+with a directory of every partition at the end of the job. Only its
+specification exists so far: `doc/partition_interface.rst`, the register
+header `sw/avh_rp_regs.h` (`VERSION` 0x00000100) and the package
+`rtl/avh_rp_pkg.sv`, which `make lint` checks on its own. Its units,
+testbench and targets are not built yet.
 
 ## Known issues
 
