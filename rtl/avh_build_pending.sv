@@ -214,44 +214,62 @@ module avh_build_pending
   )) == Slots);
 
 `ifndef SYNTHESIS
-  // One assertion over every list, where one per list cost a simulator call
-  // each cycle for each of them
-  logic end_free;  // a list's head or tail on a free slot
+  // LIST WALK CHECKS
+  // The tables are passed in, so the walks see sampled values and run once in
+  // a cycle. They run only in the cycle after an append, pop or flush, because
+  // the lists and the slot flags change with nothing else. In always_comb they
+  // ran on every change of a list, which made them the costliest checks of the
+  // build.
+  typedef logic [SlotIdxW-1:0] slot_table_t[Slots];
+  typedef logic [SlotIdxW-1:0] list_table_t[Entries];
 
-  always_comb begin
-    end_free = 1'b0;
+  function automatic logic ends_on_free(input logic [Entries-1:0] lists_ne, input logic [Slots-1:0] slots_free,
+                                        input list_table_t heads, input list_table_t tails);
+    logic found;
+    found = 1'b0;
     for (int e = 0; e < Entries; e++) begin
-      end_free |= nonempty_q[e] && (free_q[head_q[e]] || free_q[tail_q[e]]);
+      found |= lists_ne[e] && (slots_free[heads[e]] || slots_free[tails[e]]);
     end
-  end
+    return found;
+  endfunction
 
-  a_head_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) !end_free);
-
-  // Every used slot sits on exactly one list: the list lengths add up to used
-  logic [31:0] listed_slots;
-
-  logic [SlotIdxW-1:0] walk_slot;
-
-  always_comb begin
-    listed_slots = '0;
-    walk_slot    = '0;
+  // A walk stops at the tail (or an unknown test), where the slot would never
+  // move again, instead of running all Slots steps
+  function automatic logic [31:0] list_total(input logic [Entries-1:0] lists_ne, input list_table_t heads,
+                                             input list_table_t tails, input slot_table_t links);
+    logic [31:0]         total;
+    logic [SlotIdxW-1:0] slot;
+    total = '0;
     for (int e = 0; e < Entries; e++) begin
-      if (nonempty_q[e]) begin
-        walk_slot = head_q[e];
-        listed_slots++;
+      if (lists_ne[e]) begin
+        slot = heads[e];
+        total++;
         for (int step = 0; step < Slots; step++) begin
-          if (walk_slot != tail_q[e]) begin
-            walk_slot = link_q[walk_slot];
-            listed_slots++;
+          if (slot != tails[e]) begin
+            slot = links[slot];
+            total++;
+          end else begin
+            break;
           end
         end
       end
     end
-  end
+    return total;
+  endfunction
 
+  logic edited_q;
+
+  always_ff @(posedge clk) edited_q <= append || pop || flush;
+
+  // No list starts or ends on a free slot
+  a_head_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    edited_q |-> !ends_on_free(nonempty_q, free_q, head_q, tail_q));
+
+  // Every used slot sits on exactly one list: the list lengths add up to used
   a_list_lengths :
-  assert property (@(posedge clk) disable iff (!rst_n) listed_slots == 32'(used_q));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    edited_q |-> list_total(nonempty_q, head_q, tail_q, link_q) == 32'(used_q));
 `endif
   /* verilator lint_on SYNCASYNCNET */
 
