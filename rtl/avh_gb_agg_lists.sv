@@ -323,41 +323,65 @@ module avh_gb_agg_lists
   )) && !(|(inflight_q & free_q)));
 
 `ifndef SYNTHESIS
-  // Slot conservation: every reserved slot is on exactly one list or in flight
-  logic [31:0] listed_slots;
+  // SLOT CONSERVATION
+  // Every reserved slot is on exactly one list or in flight. The tables are
+  // passed in, so the walk sees sampled values and runs once in a cycle. It
+  // runs only in the cycle after an append, pop, result, commit, reread or
+  // flush, because the lists and the counts change with nothing else. In
+  // always_comb it took all Slots steps of every list on every change of a
+  // list.
+  typedef logic [SlotIdxW-1:0] slot_table_t[Slots];
+  typedef logic [SlotIdxW-1:0] list_table_t[Entries];
 
-  function automatic int unsigned list_length(input logic [SlotIdxW-1:0] head,
+  // The walk stops at the tail (or an unknown test), where the slot would
+  // never move again, instead of running all Slots steps
+  function automatic logic [31:0] list_length(input slot_table_t links, input logic [SlotIdxW-1:0] head,
                                               input logic [SlotIdxW-1:0] tail);
     logic [SlotIdxW-1:0] slot;
-    int unsigned length;
+    logic [31:0]         length;
     slot   = head;
     length = 1;
     for (int step = 0; step < Slots; step++) begin
       if (slot != tail) begin
-        slot = link_q[slot];
+        slot = links[slot];
         length++;
+      end else begin
+        break;
       end
     end
     return length;
   endfunction
 
-  always_comb begin
-    listed_slots = '0;
+  function automatic logic [31:0] list_total(input slot_table_t links, input logic [Entries-1:0] pass_ne,
+                                             input list_table_t pass_heads, input list_table_t pass_tails,
+                                             input logic [Entries-1:0] next_ne, input list_table_t next_heads,
+                                             input list_table_t next_tails, input logic hop_ne,
+                                             input logic [SlotIdxW-1:0] hop_head,
+                                             input logic [SlotIdxW-1:0] hop_tail);
+    logic [31:0] total;
+    total = '0;
     for (int e = 0; e < Entries; e++) begin
-      if (pass_ne_q[e]) begin
-        listed_slots += list_length(pass_head_q[e], pass_tail_q[e]);
+      if (pass_ne[e]) begin
+        total += list_length(links, pass_heads[e], pass_tails[e]);
       end
-      if (next_ne_q[e]) begin
-        listed_slots += list_length(next_head_q[e], next_tail_q[e]);
+      if (next_ne[e]) begin
+        total += list_length(links, next_heads[e], next_tails[e]);
       end
     end
-    if (hop_ne_q) begin
-      listed_slots += list_length(hop_head_q, hop_tail_q);
+    if (hop_ne) begin
+      total += list_length(links, hop_head, hop_tail);
     end
-  end
+    return total;
+  endfunction
+
+  logic edited_q;
+
+  always_ff @(posedge clk) edited_q <= flush || append || pop || done || commit || reread;
 
   a_slot_conservation :
-  assert property (@(posedge clk) disable iff (!rst_n) listed_slots == 32'(listed));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    edited_q |-> list_total(link_q, pass_ne_q, pass_head_q, pass_tail_q, next_ne_q, next_head_q, next_tail_q,
+                            hop_ne_q, hop_head_q, hop_tail_q) == 32'(listed));
 `endif
   /* verilator lint_on SYNCASYNCNET */
 
