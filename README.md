@@ -238,27 +238,26 @@ storage array over 4,096 bits is built from flops.
 Logic is counted with the flop or macro it feeds, so the split is close but
 not exact.
 
-Layout from `make pnr` (layout size, ASAP7, 1739 ps at both corners, stock
-flow with 4 cores, 37 minutes beside a full `make test` and other jobs on the
-same machine):
+Layout from `make pnr-join` (layout size, ASAP7, 1739 ps at both corners,
+stock flow with 2 cores, 33 minutes on a clean clone beside other jobs on the
+same machine, after the bucket image copy of the probe walk and the region
+check of the next-bucket address):
 
 | figure | value |
 |---|---|
-| cells after synthesis | 370,905 (97,143 flops, 64 fakeram_256x64) |
-| cells after layout | 403,099 without fill, tap and decap cells |
-| die, utilization | 509.1 x 509.1 um, 41.1% |
+| cells after synthesis | 374,556 (98,253 flops, 64 fakeram_256x64) |
+| cells after layout | 403,969 without fill, tap and decap cells |
+| die, utilization | 510.4 x 510.4 um, 41.1% |
 | unrouted nets, router DRC violations | 0, 0 |
-| slow corner (WC) setup / hold slack | +311.9 ps / +22.7 ps |
-| fast corner (BC) setup / hold slack | +604.7 ps / +17.3 ps |
+| slow corner (WC) setup / hold slack | +288.6 ps / +20.8 ps |
+| fast corner (BC) setup / hold slack | +601.0 ps / +15.3 ps |
 | synthesized netlist against the RTL | equivalent with the checker's default rules, macros and the reset synchronizer compared at their pins, the synchronizer proved on its own |
 | routed netlist against the synthesized one | equivalent with the checker's default rules, 64 macros compared at their pins |
 
-The synthesis step of this flow reports -69.3 ps with an ideal clock
-(total -3.2 ns). The 20 worst endpoints in its report are all the
-collector's per-batch sums, where a full adder of the shared sum drives the
-16 tag registers unbuffered. Its own estimate of the layout meets the clock
-with 7 ps. Layout buffers that net and meets the clock at both corners, as in
-the table.
+The synthesis step of this flow reports +9.4 ps with an ideal clock. The
+worst endpoints are the collector's per-batch sums, where a full adder of the
+shared sum drives the 16 tag registers. Its own estimate of the layout meets
+the clock with 15 ps.
 
 Gate-level from `make gatesim` (run by `make pnr`): the layout-size netlist
 passes `smoke` (2,039 cycles), and from unknown state every control output is
