@@ -214,7 +214,10 @@ bucket RAMs, 64 fakeregfile_128x64 tuple buffers, 64 fakeram_256x64 Bloom
 banks). The worst setup slack is -39.7 ps (total -63.9 ps on three
 endpoints), all in the probe entry tables of two channels, missed as listed
 below. The synthesis estimate of the layout meets the clock with 58 ps. No
-storage array over 4,096 bits is built from flops.
+storage array over 4,096 bits is built from flops. This run predates the
+probe walk's bucket image copy (512 flops per channel) and the region checks
+of the next-bucket address in the build and probe engines, and `make synth`
+was not run again after them. `make pnr-join` was, as below.
 
 | unit | cells | flops | macros |
 |---|---|---|---|
