@@ -101,8 +101,8 @@ and a missed target fails its test.
 | case | target | measured |
 |---|---|---|
 | build, 2^18 unique keys (`perf_build`) | >= 2.0 tuples/cycle | 2.793 |
-| probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.928 |
-| probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.901 |
+| probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.931 |
+| probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.928 |
 | probe, 256-tuple batches (`perf_probe_b256`, `make perf-extra`) | none | 3.863 |
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
 | probe with the Bloom filter on (`perf_probe_bloom`, `make perf-extra`) | none | 3.926 |
@@ -600,6 +600,25 @@ testbench and targets are not built yet.
   run), the Verilator builds (about 2,600 s), the proofs (about 2,200 s) and
   the group-by's throughput runs (`perf_gb_uniform` alone about 770 s).
   Nothing has left `.ci/run`.
+- The two throughput runs of the join without a target (`perf_probe_b256`
+  and `perf_probe_bloom`, about 350 s of CPU time each) left `make test` for
+  `make perf-extra` to save CI time. Every run with a target stays in
+  `make test`.
+- The list checks of the build's pending lists (`a_head_in_use`,
+  `a_list_lengths`) and of the group-by's tuple lists
+  (`a_slot_conservation`) walk the lists only in the cycle after a list
+  edit, since nothing else changes them, which cut up to 22% of a
+  throughput run in the simulator. Each still fires on its planted fault
+  (a missing link or tail update, a free flag left set). A fault that
+  changed a list in another cycle would be seen at the next edit, and one
+  that a flush clears first would not be seen at all.
+- The Verilator coverage builds write most of the channel code once per
+  channel: 93% of the group-by's generated C++ is per-channel copies, because
+  of temporaries of inlined functions and channel inputs replaced by the
+  parent's port array elements. Build options that let the channels share
+  that code were measured outside this tree (the group-by's build from about
+  870 to 500 s of CPU time and its runs about 25% faster), but have not been
+  through a full CI run and are not in it.
 - The throughput tests do not run under Verilator, so coverage counts the functional tests only. With the coverage build each takes 200 to 460 s of CPU time, which would add about five minutes to `make coverage` on eight cores (single runs, measured apart from the target).
 - Several top-level tests assume the shipped 16 channels (`interleave64`,
   `registers`, `bloom_stale`). At the layout size only `smoke`,
