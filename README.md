@@ -103,9 +103,9 @@ and a missed target fails its test.
 | build, 2^18 unique keys (`perf_build`) | >= 2.0 tuples/cycle | 2.793 |
 | probe, uniform keys, every probe matching (`perf_probe`) | >= 3.2 tuples/cycle | 3.931 |
 | probe, Zipf 1.0 keys (`perf_zipf`) | >= 1.5 tuples/cycle | 2.928 |
-| probe, 256-tuple batches (`perf_probe_b256`, `make perf-extra`) | none | 3.863 |
+| probe, 256-tuple batches (`perf_probe_b256`, `make perf-extra`) | none | 3.867 |
 | Bloom on, 2^17 keys, 10% match (`perf_bloom`) | <= 0.15 bucket reads per probe | 0.136 |
-| probe with the Bloom filter on (`perf_probe_bloom`, `make perf-extra`) | none | 3.926 |
+| probe with the Bloom filter on (`perf_probe_bloom`, `make perf-extra`) | none | 3.928 |
 
 `make test` runs every line of `dv/tests/regress.list` once, in one of two
 simulators, with assertions on and the same `PASS` check in both:
