@@ -152,26 +152,29 @@ longest Verilator runs. In the simulator the assertions still take most of a
 top-level run's time.
 
 A run of `.ci/run` on a clean clone restricted to two cores with
-`taskset -c 0,1` (so `make test` ran two jobs), while other jobs loaded the
-remaining six cores of this machine, cannot finish within the 100 minutes
-allowed on two cores. Lint passed in 311 s (552 s of CPU time) and elab in
-8 s. After 92 minutes in all, `make test` had finished 78 of its tasks,
-the longest first (66 test runs, 10 proofs and 2 Verilator builds, none
-failing), using 9,883 s of CPU time, with most of the proofs and short
-tests, `make coverage` and `make mutants` still to run. The throughput figures of both blocks above
-come from that run. An estimate from the recorded CPU time of every task puts
-the whole of `.ci/run` at about 13,700 s of CPU time on a loaded machine,
-against a budget of 12,000 s, as listed in the known issues. The last
-complete run, on eight cores shared with other jobs and before the
-group-by's sign-off steps joined it, took about 65 minutes.
+`taskset -c 0,1` (so `make test` ran two jobs), with other jobs on the other
+cores of the machine, passed in 95 minutes (5,693 s) and 11,194 s of CPU time,
+within the budget of 100 minutes and 12,000 s on two cores:
 
-Coverage from `make coverage`: 99.8% of RTL lines and 98.7% of RTL
-branches (Verilator's line and if/else arm points) over the join's
-functional top-level and unit tests, with assertion code and one constant
-function excluded as listed in `dv/coverage_waivers.txt`. All 62 cover
-points of the test plan are hit. The last run, alone on a clean clone of
-the final tree, passed in 1,228 s (builds 785 s, runs 436 s). The group-by's
-figures are given in its own section below.
+| step | wall | CPU |
+|---|---|---|
+| `make -j4 lint` | 231 s | 461 s |
+| `make elab` | 6 s | 6 s |
+| `make test` with the proofs (265 tasks) | 5,093 s | 10,161 s |
+| `make coverage` | 9 s | 8 s |
+| `make mutants` | 354 s | 558 s |
+
+The CPU time of `make test` splits into Verilator builds 2,659 s, Verilator
+runs 2,523 s, simulator runs 3,793 s and proofs 1,184 s. The throughput
+figures of both blocks above come from that run, except the two from
+`make perf-extra`.
+
+Coverage from `make coverage` in the two-core CI run above: 99.9% of RTL
+lines (2,463 of 2,466) and 98.9% of RTL branches (639 of 646, Verilator's
+line and if/else arm points) over the join's 61 functional top-level and
+unit runs, with assertion code and one constant function excluded as listed
+in `dv/coverage_waivers.txt`. All 63 cover points of the test plan are hit.
+The group-by's figures are given in its own section below.
 
 Mutants from `make mutants`: of the join's 31, 29 are killed and 2 waived
 with their reasons in the table (rerun after the table's lines were moved
@@ -430,9 +433,9 @@ The synthesis step of this flow reported -98.9 ps before layout with an
 ideal clock, on the aggregation engine's read queue from the turn unit's hot
 entry register. Layout buffers it and meets the clock at both corners.
 
-Coverage from `make coverage ONLY='^(gb_|tb_gb_)' COV_BLOCKS=group_by`
-(the group-by's 62 Verilator runs, top-level tests and unit benches): 100.0%
-of lines (2,049 of 2,049) and 100.0% of branches (528 of 528) after the
+Coverage from `make coverage` in the two-core CI run (the group-by's 62
+Verilator runs, top-level tests and unit benches): 100.0% of lines (2,059 of
+2,059) and 100.0% of branches (532 of 532) after the
 exclusions in `dv/coverage_waivers.txt`, each with its reason, and all 48
 cover points of the test plan hit. The throughput runs stay in the
 simulator and are not counted.
@@ -586,20 +589,12 @@ testbench and targets are not built yet.
   cycles, and a table of very few buckets with long chains walks about one
   bucket read per chain at a time (0.05 tuples per cycle for 4 buckets per
   channel and 768 duplicate keys in `stress_random`).
-- `.ci/run` misses its budget: at most 12,000 s of CPU time and under 100
-  minutes on two cores. A clean-clone run restricted to two cores had not
-  finished `make test` after 92 minutes (78 tasks done, 9,883 s of CPU
-  time), and the estimate for the whole run is about 13,700 s of CPU time.
-  Two rounds of work went into it: each functional test runs once, in the
-  coverage build where it counts for coverage, the proofs share the test
-  pool, and the costliest assertions were rewritten into cheaper forms that
-  catch the same planted faults, the coverage builds compile Verilator's
-  runtime at -O2 and the aggregation engine bench at -O0, and mutant runs
-  stop at the first error. The largest costs left are the simulator's
-  assertion evaluation in the top-level runs (about 80% of a join top-level
-  run), the Verilator builds (about 2,600 s), the proofs (about 2,200 s) and
-  the group-by's throughput runs (`perf_gb_uniform` alone about 770 s).
-  Nothing has left `.ci/run`.
+- `.ci/run` is close to its budget. The two-core run above took 95 of the
+  100 minutes and 11,194 of the 12,000 s of CPU time, so a new block's tests
+  must come with savings of their own. The largest costs left are the
+  Verilator coverage builds of the two tops (about 1,550 s), the simulator's
+  assertion evaluation in the top-level runs and the group-by's throughput
+  runs.
 - The two throughput runs of the join without a target (`perf_probe_b256`
   and `perf_probe_bloom`, about 350 s of CPU time each) left `make test` for
   `make perf-extra` to save CI time. Every run with a target stays in
