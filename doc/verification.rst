@@ -1234,17 +1234,15 @@ is reported in both blocks from each block's runs alone. Each block must reach
 hit. An exclusion that begins with a block name and ``@`` applies to that
 block's report only, for a shared module whose logic is dead in one block.
 
-The group-by's figures come from ``make coverage ONLY='^(gb_|tb_gb_)'
-COV_BLOCKS=group_by``, which runs and merges the group-by's runs alone. Its 62
-Verilator runs (top-level tests and unit benches) all passed and covered
-100.0% of the group-by's lines (2,049 of 2,049) and 100.0% of its branches
-(528 of 528) after the exclusions below, and all 48 cover points of its table
-were hit. The run took 36 minutes on two cores, builds included. The
-throughput runs (``perf_gb_*``) stay in the simulator and are not counted. In
-the coverage build ``perf_gb_uniform`` alone ran for more than 21 minutes
-before it was stopped, against 11 minutes in the simulator on the same shared
-machine, so the three would lengthen the longest tasks of CI, which is
-already over its budget on two cores.
+The group-by's figures come from ``make coverage`` in a two-core CI run on a
+clean clone. Its 62 Verilator runs (top-level tests and unit benches) all
+passed and covered 100.0% of the group-by's lines (2,059 of 2,059) and 100.0%
+of its branches (532 of 532) after the exclusions below, and all 48 cover
+points of its table were hit. The throughput runs (``perf_gb_*``) stay in the
+simulator and are not counted. In the coverage build ``perf_gb_uniform``
+alone ran for more than 21 minutes before it was stopped, against 11 minutes
+in the simulator on the same shared machine, so the three would lengthen the
+longest tasks of CI, which uses 95 of its 100 minutes on two cores.
 
 The group-by's exclusions are:
 
