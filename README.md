@@ -166,7 +166,7 @@ within the budget of 100 minutes and 12,000 s on two cores:
 
 The CPU time of `make test` splits into Verilator builds 2,659 s, Verilator
 runs 2,523 s, simulator runs 3,793 s and proofs 1,184 s. The throughput
-figures of both blocks above come from that run, except the two from
+figures of both blocks in this README come from that run, except the two from
 `make perf-extra`.
 
 Coverage from `make coverage` in the two-core CI run above: 99.9% of RTL
