@@ -31,28 +31,8 @@ COV_SECTION_group_by := Group-by cover points
 # The hot code is compiled at -O1 and the constructors and initial code at
 # -O0. On the probe engine bench -O1 ran six times as fast as -O0 for 1.3
 # times the compile time, and -O2 gained another 5% for 1.75 times. The
-# functions are split at 400 statements, because above -O0 gcc takes far
-# longer on the unsplit evaluation functions of the top (four times at -O2),
-# and small functions are more often the same in every channel (below).
-# SHARED CHANNEL CODE
-# Verilator writes the processes of the 16 channels as functions of one
-# channel class, one set per instance, and keeps a single copy of functions
-# that come out the same. Three optimizations made every channel's copy
-# differ, so 93% of the group-by's C++ was per-channel copies: Dfg, which
-# after scoping adds temporaries numbered per instance (-fno-dfg); the
-# inlining of pure functions, whose temporaries are numbered per call site
-# (-fno-inline-funcs-eager calls them instead); and the gate optimizer, which
-# replaces a channel input by the element of the parent's port array that
-# drives it, m_axi_rsp[10] in channel 10 (-fno-gate). The RAM macro models
-# fill random words without a function call for the same reason. Assertion
-# processes stay per channel, as their messages (%m) and sampled copies name
-# the instance. No assertion or cover point goes: the points are the same but
-# for avh_pkg's avh_add_low, now called and so given a line point, and only
-# the counts of function bodies differ. On a quiet machine with -j 3 and no
-# ccache the group-by build took 309 s of CPU time instead of 606 s and the
-# join build 355 s instead of 577 s, and single runs took 93 s instead of
-# 114 s (gb_hot_key), 46 s instead of 54 s (gb_stress_1), 57 s instead of
-# 62 s (stress_random_2) and 98 s instead of 100 s (build_stop_offsets).
+# functions are split at 1,000 statements, because above -O0 gcc takes far
+# longer on the unsplit evaluation functions of the top (four times at -O2).
 # The runtime library is compiled at -O2, because every assertion calls its
 # assertion-control lookup each cycle. In three pairs of hot_key runs on a
 # loaded machine it took 29.0, 48.4 and 46.6 s of CPU time, against 32.6,
@@ -65,8 +45,7 @@ COV_BUILD_JOBS ?= 4
 export CCACHE_DIR ?= $(BUILD)/ccache
 COV_OBJCACHE := $(if $(shell command -v ccache 2>/dev/null),-MAKEFLAGS OBJCACHE=ccache)
 COV_VERILATOR := verilator --binary --timing --assert -Wno-fatal \
-  --coverage-line --coverage-user --output-split-cfuncs 400 \
-  -fno-dfg -fno-inline-funcs-eager -fno-gate \
+  --coverage-line --coverage-user --output-split-cfuncs 1000 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 $(COV_OBJCACHE) -o Vsim
 # The aggregation engine bench compiles at -O0 throughout. Its test program
 # becomes one coroutine of about 96,000 lines, which gcc took 356 s to compile
