@@ -13,18 +13,20 @@ module fakeram7_64x256 (
 
   logic [Width-1:0] mem[Words];
 
-  // Contents and read data start random, as a powered-up SRAM
-  // The words are filled 32 bits at a time, lowest first, in the processes
-  // themselves: a function call leaves numbered temporaries in the code of
-  // each instance, and Verilator then cannot share that code among instances.
-  // One flat loop fills the contents, as nested loops would be unrolled.
-  initial begin
-    for (int unsigned i = 0; i < Words * Width / 32; i++) begin
-      mem[i/(Width/32)][i%(Width/32)*32+:32] = $urandom;
-    end
+  function automatic logic [Width-1:0] random_word();
+    logic [Width-1:0] word;
     for (int unsigned b = 0; b < Width; b += 32) begin
-      rd_out[b+:32] = $urandom;
+      word[b+:32] = $urandom;
     end
+    return word;
+  endfunction
+
+  // Contents and read data start random, as a powered-up SRAM
+  initial begin
+    for (int unsigned w = 0; w < Words; w++) begin
+      mem[w] = random_word();
+    end
+    rd_out = random_word();
   end
 
   // Read data holds over idle cycles only. The macro gives no promise for its
@@ -33,9 +35,7 @@ module fakeram7_64x256 (
   always @(posedge clk) begin
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
-      for (int unsigned b = 0; b < Width; b += 32) begin
-        rd_out[b+:32] <= $urandom;
-      end
+      rd_out       <= random_word();
     end
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
