@@ -151,8 +151,9 @@ batch is partly accepted. With a beat taken in the deciding cycle, fewer than
 16 must be open if that beat is inside a batch and fewer than 15 if it is not,
 because it may open one batch and end it.
 
-In accept mode the input therefore takes one beat per cycle. Under the
-boundary the rest of a batch is taken at most every other cycle.
+In accept mode the input therefore takes one beat per cycle while the queue
+has room and the batch limit allows. Under the boundary the rest of a batch
+is taken at most every other cycle.
 
 ``empty`` needs the stage's valid bit low and a zero count of the hash
 pipeline and queue, with no flop of its own. ``mid_batch`` and

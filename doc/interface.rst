@@ -145,9 +145,10 @@ Within one channel, tuples are processed in input order (beat order, then lane
 order). Nothing else about order is guaranteed.
 
 ``s_axis_tready`` is low in reset, in the idle state, while a Bloom clear runs,
-while the input is held for a drain, and while 16 batches are open and the
-next beat would open another. A batch is open from the acceptance of its first
-beat through the cycle after its end marker is taken on the result stream.
+while the input is held for a drain, while the queues behind the input are
+full, and while 16 batches are open and the next beat would open another. A
+batch is open from the acceptance of its first beat through the cycle after
+its end marker is taken on the result stream.
 With 16 batches open, a beat that opens another is therefore taken two cycles
 after the handshake of an end marker at the earliest. In the stopped
 state (see `Stops`_) ``s_axis_tready`` is high and every beat is discarded.
@@ -159,7 +160,8 @@ handshake it is also low in two cases:
 - During a drain. The rest of a partly accepted batch is therefore taken at
   most every other cycle.
 - When 16 batches are open counting the beat just taken, also if that beat did
-  not end its batch. A beat with no tuple and no ``tlast`` taken outside a
+  not end its batch, and not counting a batch whose end marker was taken in
+  the cycle before. A beat with no tuple and no ``tlast`` taken outside a
   batch counts here as opening one.
 
 Otherwise the input takes one beat per cycle.
@@ -414,8 +416,8 @@ Registers
 
 The register file is 32 bits wide at 12-bit byte addresses. A write takes
 effect only with ``WSTRB`` all set. Unmapped addresses read zero and ignore
-writes. Every access gets an OKAY response. The C header ``sw/avh_regs.h``
-gives the same map.
+writes. Reserved bits read zero. Every access gets an OKAY response. The C
+header ``sw/avh_regs.h`` gives the same map.
 
 .. list-table:: Job registers
    :header-rows: 1
@@ -446,7 +448,8 @@ gives the same map.
      - ``STATUS``
      - RO
      - 0
-     - [2:0] ``state``, [3] ``filter_valid``, [4] ``drain_to_probe``,
+     - [2:0] ``state``, [3] ``filter_valid``, [4] ``drain_to_probe``
+       (set in the drain state only, for a drain into the probe phase),
        [12:8] ``open_batches``
    * - 0x010
      - ``JOB``
@@ -484,7 +487,8 @@ gives the same map.
      - ``ERR_INFO``
      - RO
      - 0
-     - [3:0] code, [11:8] channel, [17:16] phase, [31] valid
+     - [3:0] code, [11:8] channel, [17:16] phase (a drain gives the phase it
+       drains), [31] valid
    * - 0x02C
      - ``ERR_ADDR_LO``
      - RO
@@ -619,7 +623,7 @@ The descriptor is read at every start and during the whole job.
      - probe tuples the Bloom filter marked absent
    * - 11
      - ``BATCHES``
-     - end markers taken on the result stream
+     - end markers taken on the result stream, abort markers excepted
    * - 12
      - ``BUSY_CYCLES``
      - cycles outside the idle and stopped states
@@ -696,7 +700,9 @@ A command takes effect before its write response is sent, so a ``STATUS``
 read issued after the response sees the new state or a later one. A command
 written in a state where it is not valid is refused
 (``CONFIG_ERR`` 5). When several command bits are set in one write, only the
-lowest-numbered valid one is taken, except that ``abort`` wins over all.
+lowest-numbered valid one is taken, except that ``abort`` wins over all. A
+write of 0 is ignored, as are bits 31:6 and, when a command is taken, the
+other bits of its write.
 
 A drain first lets the batch that is entering finish: the input keeps taking
 beats until the beat with ``tlast`` has been accepted, or stops at once when no
@@ -730,7 +736,9 @@ with ``bloom_en`` set sets ``filter_valid``.
      - ``start_build`` or ``start_probe`` while a result beat of a stopped job
        has not been taken
 
-A refused start leaves the state at idle.
+When a start fails several checks, the first cause that applies is
+reported, in the order 7, 1, 2, 3, 4. A refused start changes nothing but
+``CONFIG_ERR`` and ``INT_STATUS.config``.
 
 ``filter_valid`` is cleared by reset, by ``start_build``, by any accepted
 write to ``JOB``, ``EPOCH``, ``TABLE_BASE``, ``OVF_BASE`` or ``OVF_LIMIT``
@@ -774,8 +782,14 @@ Errors
 The first error of a job is captured in ``ERR_INFO`` and ``ERR_ADDR`` with its
 channel and phase. Later errors reported before the stop completes only
 increment ``ERR_COUNT``, and errors in the idle and stopped states are not
-counted. Every error stops the job. A probe whose chain read failed gives no
-record in any join type.
+counted. Every error stops the job. Error responses taken while a stop
+runs, an abort's included, are handled the same way: the first of the job is
+captured and sets ``INT_STATUS.error``, and later ones increment
+``ERR_COUNT``.
+
+A probe whose chain read failed, or that raised the chain error, gives no
+semi or anti record. An inner probe may already have sent the records of the
+buckets read before that point.
 
 Stops
 -----
@@ -862,8 +876,10 @@ Every port except ``clk`` and ``rst_n`` starts or ends at a flop inside the
 block. An input passes only the handshake logic of the register
 it reaches (its enables, data select and valid and ready bits), and an output
 leaves a flop with no logic after it (one flop may drive several port bits,
-as a ``tkeep`` bit does for its 16 bytes). The registered ports pass one
+as a ``tkeep`` bit does for its 16 bytes). The port registers pass one
 transfer per cycle, ``s_axis`` outside the cases given under `Tuple input`_.
+The register file behind ``s_axil`` adds latency of its own, and its latency
+and access rate are free.
 
 .. list-table::
    :header-rows: 1
@@ -879,7 +895,8 @@ transfer per cycle, ``s_axis`` outside the cases given under `Tuple input`_.
      - none
    * - ``s_axil``
      - two-entry register on each of the five channels
-     - one cycle per channel, so two cycles for a read or a write
+     - one cycle per channel, so two cycles for a read or a write, plus the
+       register file's own latency
    * - ``m_axi[c]``
      - two-entry register on each of the five channels
      - one cycle per channel, so two cycles for a read or a write
