@@ -103,8 +103,9 @@ looked at, to keep the port off the ready path.
    * - none of these
      - low
 
-In accept mode the input takes one beat per cycle, and under the boundary
-the rest of a batch is taken at most every other cycle. ``held`` is high once
+In accept mode the input takes one beat per cycle while the queue has room,
+and under the boundary the rest of a batch is taken at most every other
+cycle. ``held`` is high once
 the boundary is in force, ``s_axis_tready`` is low, no beat is in the stage
 and no batch is open. Control moves from aggregate to drain on
 the registered ``held``.

@@ -172,12 +172,12 @@ Record stream
 A record is one slot as stored in memory, 32 bytes. A beat carries up to two
 records: record 0 in ``TDATA[255:0]`` with ``TKEEP[31:0]``, record 1 in
 ``TDATA[511:256]`` with ``TKEEP[63:32]``. A beat with one record carries it in
-position 0. Records come in no particular order, each group of the table
-exactly once per scan.
+position 0, and position 1 has ``TKEEP`` clear and zero data. Records come in
+no particular order, each group of the table exactly once per scan.
 
 The scan ends with an end marker, alone in position 0 of its own beat, with
-``TLAST`` set. No group has count 0, and the marker is recognized by its count
-field of 0.
+``TLAST`` set and position 1 as in a beat with one record. No group has count
+0, and the marker is recognized by its count field of 0.
 
 =========  ==========================================================
 bits       end marker field
@@ -194,10 +194,13 @@ bits       end marker field
 
 After a stop in the scan phase, a beat already presented stays valid until
 taken, the remaining records are discarded, and the marker follows with the
-aborted bit set. A stop that comes after the scan's normal marker has been
-formed, with every record sent, leaves that marker to close the packet, and
-no aborted marker follows. Every record of a scan is followed by that scan's marker, so
-no record of a stopped scan appears in the next scan's packet.
+aborted bit set. This holds for a stop that comes before the scan's last
+record beat is presented, also when the channels have finished and the
+records wait behind a stalled stream. A stop that comes after the normal
+marker has been presented leaves that marker to close the packet, and no
+aborted marker follows. For a stop in between, either marker may close the
+packet. Every record of a scan is followed by that scan's marker, so no
+record of a stopped scan appears in the next scan's packet.
 
 The end marker is formed only after every error reported by a channel before
 it has been captured, so its error bit includes all of them. A read error in
@@ -325,8 +328,10 @@ scan done interrupt bit is set.
 
 ``rescan`` (idle or error): streams the last table again. The error
 registers are kept, so the marker of a rescan of a table whose job captured
-an error has its error bit set. It is refused with
-cause 7 while a marker is pending, and with cause 8 unless table valid is set.
+an error has its error bit set. As after a finish, the state is idle and the
+scan done interrupt bit is set once the end marker has been taken. It is
+refused with cause 7 while a marker is pending, and with cause 8 unless table
+valid is set.
 Table valid is set when a job's drain completes, and cleared by a start and
 by any write to a descriptor register.
 
